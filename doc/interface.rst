@@ -1,0 +1,361 @@
+===========================================
+Duddon-BSC Block-Sorting Compression Engine
+===========================================
+
+Interface Specification
+=======================
+
+1. Overview
+===========
+
+The engine dbs_top is seen by the system through three port groups: an
+AXI4-Lite slave for its registers, an AXI4 master for every memory access, and
+a level interrupt. Software places descriptors in a ring in memory, advances the
+producer index, and receives one completion entry per job in a second ring. The
+format of the output streams and the scratch layout are given in the functional
+specification (specification.rst).
+
+2. Ports
+========
+
+2.1 Parameters
+--------------
+
+The top has the parameters of the following table.
+
+.. table:: Parameters
+
+   =========  =======  ==============================================
+   Name       Default  Meaning
+   =========  =======  ==============================================
+   ADDR_W     48       AXI4 address width
+   ID_W       4        AXI4 ID width, at least 4
+   =========  =======  ==============================================
+
+2.2 Port list
+-------------
+
+The ports are listed in the following table. Every port is sampled or driven on
+the rising edge of i_clk.
+
+.. table:: Ports
+
+   ======================  =====  ======  ==========================================
+   Port                    Dir    Width   Use
+   ======================  =====  ======  ==========================================
+   i_clk                   in     1       Clock
+   i_rst_n                 in     1       Synchronous reset, active low
+   i_s_axil_awvalid        in     1       Register write address valid
+   o_s_axil_awready        out    1       Register write address ready
+   i_s_axil_awaddr         in     12      Register write byte address
+   i_s_axil_awprot         in     3       Ignored
+   i_s_axil_wvalid         in     1       Register write data valid
+   o_s_axil_wready         out    1       Register write data ready
+   i_s_axil_wdata          in     32      Register write data
+   i_s_axil_wstrb          in     4       Register write byte strobes
+   o_s_axil_bvalid         out    1       Register write response valid
+   i_s_axil_bready         in     1       Register write response ready
+   o_s_axil_bresp          out    2       Register write response
+   i_s_axil_arvalid        in     1       Register read address valid
+   o_s_axil_arready        out    1       Register read address ready
+   i_s_axil_araddr         in     12      Register read byte address
+   i_s_axil_arprot         in     3       Ignored
+   o_s_axil_rvalid         out    1       Register read data valid
+   i_s_axil_rready         in     1       Register read data ready
+   o_s_axil_rdata          out    32      Register read data
+   o_s_axil_rresp          out    2       Register read response
+   o_m_axi_awvalid         out    1       Write address valid
+   i_m_axi_awready         in     1       Write address ready
+   o_m_axi_awid            out    ID_W    Write ID
+   o_m_axi_awaddr          out    ADDR_W  Write address, 32-byte aligned
+   o_m_axi_awlen           out    8       Beats minus one, 0 to 3
+   o_m_axi_awsize          out    3       Always 5 (32 bytes)
+   o_m_axi_awburst         out    2       Always 1 (INCR)
+   o_m_axi_awlock          out    1       Always 0
+   o_m_axi_awcache         out    4       Always 4'b0011
+   o_m_axi_awprot          out    3       Always 0
+   o_m_axi_awqos           out    4       Always 0
+   o_m_axi_wvalid          out    1       Write data valid
+   i_m_axi_wready          in     1       Write data ready
+   o_m_axi_wdata           out    256     Write data
+   o_m_axi_wstrb           out    32      Write strobes
+   o_m_axi_wlast           out    1       Last beat of the burst
+   i_m_axi_bvalid          in     1       Write response valid
+   o_m_axi_bready          out    1       Write response ready
+   i_m_axi_bid             in     ID_W    Write response ID
+   i_m_axi_bresp           in     2       Write response
+   o_m_axi_arvalid         out    1       Read address valid
+   i_m_axi_arready         in     1       Read address ready
+   o_m_axi_arid            out    ID_W    Read ID
+   o_m_axi_araddr          out    ADDR_W  Read address, 32-byte aligned
+   o_m_axi_arlen           out    8       Beats minus one, 0 to 15
+   o_m_axi_arsize          out    3       Always 5 (32 bytes)
+   o_m_axi_arburst         out    2       Always 1 (INCR)
+   o_m_axi_arlock          out    1       Always 0
+   o_m_axi_arcache         out    4       Always 4'b0011
+   o_m_axi_arprot          out    3       Always 0
+   o_m_axi_arqos           out    4       Always 0
+   i_m_axi_rvalid          in     1       Read data valid
+   o_m_axi_rready          out    1       Read data ready
+   i_m_axi_rid             in     ID_W    Read ID
+   i_m_axi_rdata           in     256     Read data
+   i_m_axi_rresp           in     2       Read response
+   i_m_axi_rlast           in     1       Last beat of the burst
+   o_irq                   out    1       Interrupt, active high level
+   ======================  =====  ======  ==========================================
+
+2.3 Memory traffic
+------------------
+
+Every burst is INCR with 32-byte beats. A read burst never crosses a 512-byte
+address boundary, so it has at most 16 beats. A write burst lies inside one
+128-byte aligned line, so it has at most 4 beats, and its strobes mark the bytes
+written. Reads use IDs 0 to 9 and writes use IDs 0 to 9, one ID per internal
+stream, so the responses of one stream return in order. At most 16 read bursts
+and 64 write bursts are outstanding. o_m_axi_rready and o_m_axi_bready are held
+high outside reset.
+
+The read IDs and write IDs are assigned as given in the following table.
+
+.. table:: AXI IDs
+
+   ====  =================================  ======================================
+   ID    Read stream                        Write stream
+   ====  =================================  ======================================
+   0-3   Sort lanes 0 to 3                  Sort lanes 0 to 3
+   4-7   Coding lanes 0 to 3 (L buffer)     Coding lanes 0 to 3 (substreams)
+   8     Substream copy                     Stream writer (headers, copies)
+   9     Descriptor fetch                   Completion entries
+   ====  =================================  ======================================
+
+Two write bursts can address one 128-byte line with disjoint strobes, for
+example where two sub-buckets of a pass meet. Their order is free, and the
+memory must merge them by their strobes.
+
+3. Registers
+============
+
+3.1 Access
+----------
+
+Registers are 32 bits wide at 32-bit aligned addresses. Write and read channels
+are independent. A write is performed when both its address and its data have
+been received, in that order or together, and the strobes select the bytes
+written. A read and a write that are accepted in the same cycle are ordered
+with the read first. A read of an unmapped address returns zero with SLVERR, and
+a write to one is dropped with SLVERR. Writes to read-only registers are
+dropped with OKAY.
+
+3.2 Register map
+----------------
+
+The registers are listed in the following table. Reset values are given in
+hexadecimal, and fields not listed read as zero.
+
+.. table:: Register map
+
+   ======  ===============  ======  ==========  ============================================
+   Offset  Name             Access  Reset       Fields
+   ======  ===============  ======  ==========  ============================================
+   0x000   ID               RO      0x44425343  Block identifier
+   0x004   VERSION          RO      0x00010000  Major version in bits 31:16
+   0x008   CTRL             RW      0x00000000  0 ENABLE, 1 HALT, 2 HALT_ABORT
+   0x00C   STATUS           RO      0x00000001  0 IDLE, 1 HALTED, 2 FATAL, 3 BUSY
+   0x010   IRQ_ENABLE       RW      0x00000000  One enable per IRQ_STATUS bit
+   0x014   IRQ_STATUS       W1C     0x00000000  0 DONE, 1 ERROR, 2 FATAL, 3 INDEX_ERR, 4 IDLE
+   0x018   DQ_BASE_LO       RW      0x00000000  Descriptor ring base, bits 31:11
+   0x01C   DQ_BASE_HI       RW      0x00000000  Descriptor ring base, bits 47:32
+   0x020   CQ_BASE_LO       RW      0x00000000  Completion ring base, bits 31:10
+   0x024   CQ_BASE_HI       RW      0x00000000  Completion ring base, bits 47:32
+   0x028   DQ_PROD          RW      0x00000000  Descriptor producer index, bits 15:0
+   0x02C   DQ_CONS          RO      0x00000000  Descriptor consumer index, bits 15:0
+   0x030   CQ_PROD          RO      0x00000000  Completion producer index, bits 15:0
+   0x034   CQ_CONS          RW      0x00000000  Completion consumer index, bits 15:0
+   0x038   SCRATCH_BASE_LO  RW      0x00000000  Scratch base, bits 31:12
+   0x03C   SCRATCH_BASE_HI  RW      0x00000000  Scratch base, bits 47:32
+   0x040   SCRATCH_SIZE     RW      0x00000000  Scratch size in bytes, bits 31:12
+   0x044   SCRATCH_BLOCK    RW      0x00000000  Largest block size code, bits 3:0
+   0x048   ABORT            WO      0x00000000  Ring index of the job to abort, bits 15:0
+   0x04C   ERR_INDEX        RO      0x00000000  Ring index of the last failed job, bits 15:0
+   0x050   ERR_ADDR_LO      RO      0x00000000  Address of the last error response, bits 31:0
+   0x054   ERR_ADDR_HI      RO      0x00000000  Address of the last error response, bits 47:32
+   0x058   ERR_INFO         RO      0x00000000  1:0 response, 2 write, 3 ring access, 31 valid
+   0x05C   SORT_CYCLES      RO      0x00000000  Transform cycles of the last sorted block
+   0x060   CODE_CYCLES      RO      0x00000000  Coding cycles of the last coded block
+   ======  ===============  ======  ==========  ============================================
+
+Address bits below the stated field of a base register are ignored on write and
+read as zero. The descriptor ring is therefore 2 KiB aligned, the completion ring
+1 KiB aligned and the scratch area 4 KiB aligned.
+
+3.3 Control and status
+----------------------
+
+The engine fetches descriptors and starts jobs only while ENABLE is 1 and HALT
+is 0. Setting HALT stops the engine from starting new jobs, and jobs already in
+the engine run to their completion. When HALT_ABORT is also 1, every job in the
+engine is aborted as by the ABORT register. Clearing HALT resumes the queue.
+Clearing ENABLE acts as HALT without abort.
+
+The bits of STATUS are defined by the following table.
+
+.. table:: STATUS bits
+
+   ===  ========  ================================================================
+   Bit  Name      Meaning
+   ===  ========  ================================================================
+   0    IDLE      No job in the engine, no ring access and no AXI transaction in
+                  flight. Reset alone is allowed only while IDLE is 1.
+   1    HALTED    HALT is 1 and IDLE is 1
+   2    FATAL     A descriptor fetch or completion write failed. The queue has
+                  stopped and only a reset restarts it.
+   3    BUSY      At least one job is in the engine
+   ===  ========  ================================================================
+
+SCRATCH_BASE_LO, SCRATCH_BASE_HI, SCRATCH_SIZE, SCRATCH_BLOCK, DQ_BASE_LO,
+DQ_BASE_HI, CQ_BASE_LO and CQ_BASE_HI can be written only while IDLE is 1.
+Writes at other times are dropped with OKAY, so the layout never changes under
+a running job.
+
+SORT_CYCLES is written when a block's sort ends and CODE_CYCLES when a block's
+coding ends, each as one 32-bit value. A read in the same cycle as an update
+returns either the whole old or the whole new value.
+
+3.4 Interrupt
+-------------
+
+o_irq is 1 while any bit of IRQ_STATUS is 1 with its IRQ_ENABLE bit set. The
+status bits are set by the events of the following table, whether or not they
+are enabled, and are cleared by writing 1.
+
+.. table:: Interrupt events
+
+   ===  =========  ==============================================================
+   Bit  Name       Set when
+   ===  =========  ==============================================================
+   0    DONE       A completion entry with the descriptor's interrupt flag is
+                   written and its write response has returned
+   1    ERROR      A completion entry with a status other than OK is written
+   2    FATAL      A descriptor fetch or completion write returned an error
+   3    INDEX_ERR  A write to DQ_PROD or CQ_CONS was rejected
+   4    IDLE       The engine became idle while HALT was 1
+   ===  =========  ==============================================================
+
+When a write of 1 to a bit and a new event for that bit fall in the same cycle,
+the event wins and the bit stays 1.
+
+4. Rings
+========
+
+4.1 Indices
+-----------
+
+The ring indices are 16-bit counters that wrap from 65,535 to 0. An index i
+refers to entry i mod 64 of its ring. The descriptor ring holds the descriptors
+from DQ_CONS up to DQ_PROD - 1, and the completion ring holds the unread
+completions from CQ_CONS up to CQ_PROD - 1, all taken modulo 2^16.
+
+Software writes DQ_PROD after it has written the descriptors. A write of a
+value v to DQ_PROD is accepted when (v - DQ_CONS) mod 2^16 is at most 64 and
+not less than (DQ_PROD - DQ_CONS) mod 2^16. Any other value, such as one that
+laps the consumer, is rejected: the register keeps its value and INDEX_ERR is
+set. DQ_CONS advances when a descriptor has been read into the engine, and the
+host can then reuse its entry.
+
+Software writes CQ_CONS after it has read completions. A write of v is accepted
+when (CQ_PROD - v) mod 2^16 is at most (CQ_PROD - CQ_CONS) mod 2^16, and is
+otherwise rejected as above. The completion ring is full when
+(CQ_PROD - CQ_CONS) mod 2^16 is 64. While it is full the engine holds the next
+completion and does not write it. Jobs behind it can keep running until their
+own completions are due.
+
+A write to DQ_PROD while a descriptor fetch is in flight takes effect at once.
+The fetch in flight finishes, and the new descriptors are fetched after it in
+ring order. No descriptor is fetched twice or skipped.
+
+4.2 Descriptor
+--------------
+
+A descriptor is 32 bytes, laid out as given in the following table.
+
+.. table:: Descriptor
+
+   ======  =====  ==============================================================
+   Offset  Bytes  Field
+   ======  =====  ==============================================================
+   0       8      Source address
+   8       8      Destination address
+   16      4      Length in bytes
+   20      4      Destination capacity in bytes
+   24      1      Order k, 1 to 8
+   25      1      Block size code, block size 1024 << code, 0 to 14
+   26      1      Flags: bit 0 second-chance move-to-front, bit 1 interrupt
+   27      1      Zero
+   28      4      Tag, returned in the completion
+   ======  =====  ==============================================================
+
+The source and destination can have any byte alignment.
+
+4.3 Completion
+--------------
+
+A completion entry is 16 bytes, laid out as given in the following table.
+Completions are written in ring order, and the completion of descriptor i is
+written to entry i mod 64 of the completion ring.
+
+.. table:: Completion entry
+
+   ======  =====  ==============================================================
+   Offset  Bytes  Field
+   ======  =====  ==============================================================
+   0       4      Tag of the descriptor
+   4       1      Status code (specification section 8)
+   5       3      Zero
+   8       4      Output length in bytes, zero unless the status is OK
+   12      4      Zero
+   ======  =====  ==============================================================
+
+A completion is written only after every memory write of its job has its
+response, and CQ_PROD advances after the completion's own write response.
+
+5. Abort
+========
+
+A write of index i to ABORT acts on the job of descriptor i, as given in the
+following table.
+
+.. table:: Abort outcomes
+
+   ===========================================  ==========================================
+   State of job i                               Outcome
+   ===========================================  ==========================================
+   Not yet fetched, within DQ_CONS to DQ_PROD   Completes ABORTED without running
+   In the engine, completion not yet due        Stops and drains, completes ABORTED
+   Completion due or written                    Ignored, the completion keeps its status
+   Outside DQ_CONS to DQ_PROD and not in use    Ignored
+   ===========================================  ==========================================
+
+A job's completion is due from the cycle in which every write of the job has its
+response. An abort that arrives in that cycle or later is ignored, so the host
+reads either ABORTED or the job's own status, never a mix. An error response
+that arrives for an aborted job does not change its status.
+
+6. Reset
+========
+
+i_rst_n resets the whole engine. While it is 0, the AXI4-Lite slave holds
+o_s_axil_awready, o_s_axil_wready and o_s_axil_arready at 0 and its valids at 0,
+and the AXI4 master holds o_m_axi_awvalid, o_m_axi_wvalid and o_m_axi_arvalid at
+0, so no port accepts or starts a transfer. In the first cycle after i_rst_n
+returns to 1 the slave accepts a register access. Every register returns to its
+reset value, the rings restart at index zero and any job in the engine is lost
+without a completion.
+
+AXI4 has no way to abandon a write burst halfway, and a read issued before a
+reset can still return after it. A reset of the engine alone is therefore
+allowed only while STATUS.IDLE is 1, for example after a halt. A reset in
+mid-traffic must be applied to the engine and to its port of the memory fabric
+together, so that the fabric drops the engine's outstanding transactions.
+
+After reset the engine clears its histogram RAMs in 256 cycles before it accepts
+a block. Register accesses are served during that time.
