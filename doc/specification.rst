@@ -8,9 +8,9 @@ Functional Specification
 1. Design
 =========
 
-Duddon-BSC compresses a job, a buffer of up to 4 GiB in memory, into one output
-stream. The job is cut into blocks of a power-of-two size B from 1 KiB to 16 MiB,
-and the last block can be shorter, down to one byte. Every block passes through
+Duddon-BSC compresses a job, a buffer of up to 2^32 - 1 bytes in memory,
+into one output stream. The job is cut into blocks of a power-of-two size B
+from 1 KiB to 16 MiB, and the last block can be shorter, down to one byte. Every block passes through
 three steps:
 
 1. A limited-order sort transform of order k (1 to 8) that permutes the block.
@@ -307,8 +307,9 @@ The shift >>> is arithmetic, so it rounds toward minus infinity. A reset takes
 effect from the next token's first decision. S follows about the last 32 tokens
 and L about the last 1,024, in units of 1/65,536 of a cost class, so the reset
 fires when the recent cost of the ranks moves 2.5 classes away from its long
-average. A block of text followed by random data fires it within a few tokens
-of the change, and the count N keeps it from firing twice within 1,024 tokens.
+average. A quarter of L whose first part comes from text and whose second
+part comes from random data fires it within 32 tokens of the change, and the
+count N keeps it from firing twice within 1,024 tokens.
 
 4.4 Range encoder
 -----------------
@@ -370,7 +371,7 @@ The stream header is 16 bytes, laid out as given in the following table.
    4       1      Version, 1
    5       1      Order k
    6       1      Block size code, block size 1024 << code
-   7       1      Options: bit 0 second-chance move-to-front
+   7       1      Options: bit 0 second-chance move-to-front, bits 7:1 zero
    8       4      Job length in bytes
    12      4      Zero
    ======  =====  ===================================================

@@ -99,7 +99,7 @@ package dbs_pkg;
     STATUS_ABORTED   = 8'd4
   } status_e;
 
-  // Option bits of the descriptor, stream header and block header
+  // Flag bits of the descriptor byte 26
   localparam int unsigned OPT_MTF_SC     = 0;
   localparam int unsigned OPT_IRQ        = 1;
 
