@@ -52,6 +52,18 @@ A pulse on i_rd_cancel ends the request. The master issues no further burst for
 it and drops its remaining data. o_rd_busy stays high until every burst already
 issued has returned.
 
+The read buffer holds 31 slots of 512 bytes (496 words of 256 bits). The slot
+quotas are five for each sort lane, two for each coding lane, two for the copy
+and one for the descriptor fetch. Five slots let a sort lane read 8-byte records
+at one record per cycle against 200 cycles of latency. With three slots, as
+first planned, a lane reached only about 5.7 bytes per cycle, and the passes of
+orders 5 to 8 would have run past their padded length.
+
+A request of length zero is accepted and returns no beats. The beats of a burst
+are handed out only after its last beat has arrived, so err is set on every beat
+of a failing burst. A cancel in the same cycle as an accept cancels that
+request.
+
 2.2 Write streams
 -----------------
 

@@ -70,13 +70,13 @@ package dbs_pkg;
   localparam int unsigned WR_WRITER      = 8;
   localparam int unsigned WR_CMPL        = 9;
 
-  localparam int unsigned RD_SLOTS       = 23;
+  localparam int unsigned RD_SLOTS       = 31;
   localparam int unsigned MAX_RD_OUT     = 16;
   localparam int unsigned MAX_WR_OUT     = 64;
   localparam int unsigned WR_CNT_W       = 7;
 
   // Read buffer slots per stream
-  localparam int unsigned RD_QUOTA_SORT  = 3;
+  localparam int unsigned RD_QUOTA_SORT  = 5;
   localparam int unsigned RD_QUOTA_CODE  = 2;
   localparam int unsigned RD_QUOTA_COPY  = 2;
   localparam int unsigned RD_QUOTA_DESC  = 1;
