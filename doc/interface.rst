@@ -335,9 +335,11 @@ following table.
    Outside DQ_CONS to DQ_PROD and not in use    Ignored
    ===========================================  ==========================================
 
-A job's completion is due from the cycle in which every write of the job has its
-response. An abort that arrives in that cycle or later is ignored, so the host
-reads either ABORTED or the job's own status, never a mix. An error response
+A job's completion is due once every write of the job has its response and the
+engine has taken the results of the units that worked on it, a few cycles after
+the last write response. An abort that arrives before that gives ABORTED, and
+one that arrives later is ignored, so the host reads either ABORTED or the job's
+own status, never a mix. An error response
 that arrives for an aborted job does not change its status.
 
 6. Reset
