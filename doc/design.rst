@@ -21,7 +21,8 @@ between them is valid/ready, and its types are defined in the package dbs_pkg.
    Sort engine                        dbs_sort_engine, dbs_sort_ctrl,             rtl/sort
                                       dbs_key_former, dbs_scatter_lane
    Coding lanes                       dbs_code_lane, dbs_mtf_rle,                 rtl/code
-                                      dbs_range_coder
+                                      dbs_range_coder, dbs_range_encoder,
+                                      dbs_code_packer
    Block scheduler and stream writer  dbs_block_sched, dbs_stream_writer          rtl/ctrl
    Common modules                     RAM wrappers, FIFOs, arbiter, CRC-32C       rtl/common
    =================================  ==========================================  ===============

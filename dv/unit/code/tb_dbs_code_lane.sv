@@ -1,0 +1,695 @@
+// =============================================================================
+// tb_dbs_code_lane.sv
+// Coding lane against the reference model and a memory model
+// =============================================================================
+
+module tb_dbs_code_lane;
+  import dbs_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function void tbc_l_clear();
+  import "DPI-C" function int tbc_l_size();
+  import "DPI-C" function int tbc_l_byte(input int index);
+  import "DPI-C" function void tbc_l_append_random(
+    input int seed,
+    input int count,
+    input int alphabet
+  );
+  import "DPI-C" function int tbc_l_append_text(
+    input int seed,
+    input int count,
+    input int order,
+    input int kind
+  );
+  import "DPI-C" function int tbc_lane_encode(
+    input int start,
+    input int count,
+    input int second_chance
+  );
+  import "DPI-C" function int tbc_lane_byte(input int index);
+  import "DPI-C" function longint tbc_lane_decisions();
+  import "DPI-C" function int tbc_lane_tokens();
+  import "DPI-C" function int tbc_lane_resets();
+  import "DPI-C" function int tbc_lane_reset_token(input int index);
+  import "DPI-C" function int tbc_lane_decode_check(
+    input int start,
+    input int count,
+    input int second_chance
+  );
+
+  localparam int LATENCY = 200;
+  localparam int READ_SLOTS = 2;
+  localparam int GEN_TEXT = 0;
+  localparam int GEN_LOG = 1;
+  localparam longint L_BASE = 64'h0000_1234_0000;
+  localparam longint OUT_BASE = 64'h0000_5678_0000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and pass counts
+  // ---------------------------------------------------------------------------
+  logic   clk;
+  logic   rst_n = 1'b0;
+  longint now = 0;
+  int     passed = 0;
+  int     failed = 0;
+  int     errors = 0;
+
+  int     rd_req_rate = 100;
+  int     rd_data_rate = 100;
+  int     wr_cmd_rate = 100;
+  int     wr_data_rate = 100;
+  int     res_rate = 100;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) now <= now + 1;
+
+  // ---------------------------------------------------------------------------
+  // Lane under test
+  // ---------------------------------------------------------------------------
+  logic                     cmd_valid;
+  logic                     cmd_ready;
+  code_cmd_t                cmd;
+  logic                     res_valid;
+  logic                     res_ready;
+  code_res_t                res;
+  logic                     stop;
+  logic                     rd_req_valid;
+  logic                     rd_req_ready;
+  rd_req_t                  rd_req;
+  logic                     rd_data_valid;
+  logic                     rd_data_ready;
+  rd_data_t                 rd_data;
+  logic                     rd_cancel;
+  logic                     rd_busy;
+  logic                     wr_cmd_valid;
+  logic                     wr_cmd_ready;
+  wr_cmd_t                  wr_cmd;
+  logic                     wr_data_valid;
+  logic                     wr_data_ready;
+  wr_data_t                 wr_data;
+  logic                     wr_resp_valid;
+  logic      [WR_CNT_W-1:0] wr_inflight;
+
+  dbs_code_lane u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cmd_valid    (cmd_valid),
+      .o_cmd_ready    (cmd_ready),
+      .i_cmd          (cmd),
+      .o_res_valid    (res_valid),
+      .i_res_ready    (res_ready),
+      .o_res          (res),
+      .i_stop         (stop),
+      .o_rd_req_valid (rd_req_valid),
+      .i_rd_req_ready (rd_req_ready),
+      .o_rd_req       (rd_req),
+      .i_rd_data_valid(rd_data_valid),
+      .o_rd_data_ready(rd_data_ready),
+      .i_rd_data      (rd_data),
+      .o_rd_cancel    (rd_cancel),
+      .i_rd_busy      (rd_busy),
+      .o_wr_cmd_valid (wr_cmd_valid),
+      .i_wr_cmd_ready (wr_cmd_ready),
+      .o_wr_cmd       (wr_cmd),
+      .o_wr_data_valid(wr_data_valid),
+      .i_wr_data_ready(wr_data_ready),
+      .o_wr_data      (wr_data),
+      .i_wr_resp_valid(wr_resp_valid),
+      .i_wr_resp_err  (1'b0),
+      .i_wr_inflight  (wr_inflight)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memory
+  // ---------------------------------------------------------------------------
+  byte unsigned mem        [longint];
+  bit           written    [longint];
+  longint       write_low;
+  longint       write_high;
+
+  function automatic void error(input string text);
+    $display("ERROR at cycle %0d: %s", now, text);
+    errors++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Read stream: 512-byte bursts into two buffer slots, 200 cycles each
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint      addr;
+    logic [31:0] keep;
+    bit          last;
+    bit          burst_end;
+    int          burst;
+  } beat_t;
+
+  beat_t  rd_beats     [$];
+  longint burst_arrival[$];
+  int     bursts_total;
+  int     slots_used;
+  longint busy_until;
+  int     rd_requests;
+  int     rd_cancels;
+
+  function automatic rd_data_t beat_payload(input beat_t beat);
+    rd_data_t payload;
+    payload      = '0;
+    payload.keep = beat.keep;
+    payload.last = beat.last;
+    for (int i = 0; i < 32; i++) begin
+      automatic longint a = beat.addr + i;
+      payload.data[8*i+:8] = mem.exists(a) ? mem[a] : 8'hA5;
+    end
+    return payload;
+  endfunction
+
+  function automatic void read_accept(input longint addr, input longint len);
+    longint first = addr & ~64'd31;
+    longint stop_addr = addr + len;
+    longint a = first;
+    int     burst = bursts_total;
+    while (a < stop_addr) begin
+      beat_t beat;
+      beat.addr = a;
+      beat.keep = '0;
+      for (int i = 0; i < 32; i++)
+      beat.keep[i] = (a + longint'(i) >= addr) && (a + longint'(i) < stop_addr);
+      beat.last      = (a + 32 >= stop_addr);
+      beat.burst_end = beat.last || (((a + 32) % 512) == 0);
+      beat.burst     = burst;
+      rd_beats.push_back(beat);
+      if (beat.burst_end) burst++;
+      a += 32;
+    end
+    bursts_total = burst;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_req_ready  <= 1'b0;
+      rd_data_valid <= 1'b0;
+      rd_beats.delete();
+      burst_arrival.delete();
+      bursts_total = 0;
+      slots_used   = 0;
+      busy_until   = 0;
+    end else begin
+      automatic bit keep_valid = 1'b0;
+      if (rd_req_valid && rd_req_ready) begin
+        rd_requests++;
+        if (rd_req.len == 0) error("read request of zero bytes");
+        if (rd_req.job != cmd.job) error("read request of the wrong job");
+        read_accept(longint'(rd_req.addr), longint'(rd_req.len));
+      end
+
+      // Delivery
+      if (rd_data_valid && rd_data_ready) begin
+        automatic beat_t beat = rd_beats.pop_front();
+        if (beat.burst_end) slots_used--;
+      end else if (rd_data_valid) begin
+        keep_valid = 1'b1;
+      end
+
+      // Cancel drops all data left, and the issued bursts still return
+      if (rd_cancel) begin
+        rd_cancels++;
+        foreach (burst_arrival[k]) if (burst_arrival[k] > busy_until) busy_until = burst_arrival[k];
+        rd_beats.delete();
+        bursts_total = burst_arrival.size();
+        slots_used   = 0;
+        keep_valid   = 1'b0;
+      end
+
+      // Burst issue into free slots
+      if ((burst_arrival.size() < bursts_total) && (slots_used < READ_SLOTS)) begin
+        burst_arrival.push_back(now + LATENCY);
+        slots_used++;
+      end
+
+      if (keep_valid) begin
+        rd_data_valid <= 1'b1;
+      end else if ((rd_beats.size() != 0) && (rd_beats[0].burst < burst_arrival.size())
+                   && (burst_arrival[rd_beats[0].burst] <= now)
+                   && ($urandom_range(
+              99
+          ) < rd_data_rate)) begin
+        rd_data_valid <= 1'b1;
+        rd_data       <= beat_payload(rd_beats[0]);
+      end else begin
+        rd_data_valid <= 1'b0;
+      end
+
+      rd_req_ready <= !rd_busy && ($urandom_range(99) < rd_req_rate);
+    end
+  end
+
+  assign rd_busy = (rd_beats.size() != 0) || (now < busy_until);
+
+  // ---------------------------------------------------------------------------
+  // Write stream: responses 200 cycles after the last beat
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint addr;
+    int     beats_m1;
+    int     sent;
+  } wcmd_t;
+
+  wcmd_t  wr_cmds      [$];
+  longint resp_due     [$];
+  logic   wr_data_pick;
+  int     wr_commands;
+  int     wr_beats;
+
+  assign wr_data_ready = wr_data_pick && (wr_cmds.size() != 0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_cmd_ready  <= 1'b0;
+      wr_data_pick  <= 1'b0;
+      wr_resp_valid <= 1'b0;
+      wr_inflight   <= '0;
+      wr_cmds.delete();
+      resp_due.delete();
+    end else begin
+      automatic int accepted = 0;
+      if (wr_cmd_valid && wr_cmd_ready) begin
+        automatic wcmd_t entry;
+        entry.addr     = wr_cmd.addr;
+        entry.beats_m1 = wr_cmd.beats_m1;
+        entry.sent     = 0;
+        if (wr_cmd.addr[4:0] != 0) error("write command not beat aligned");
+        if (int'(wr_cmd.addr[6:5]) + int'(wr_cmd.beats_m1) > 3) error("burst leaves its line");
+        if (wr_cmd.job != cmd.job) error("write command of the wrong job");
+        wr_cmds.push_back(entry);
+        wr_commands++;
+        accepted = 1;
+      end
+
+      if (wr_data_valid && wr_data_ready) begin
+        automatic longint beat_addr = wr_cmds[0].addr + 32 * wr_cmds[0].sent;
+        wr_beats++;
+        if (wr_data.last != (wr_cmds[0].sent == wr_cmds[0].beats_m1)) error("wrong last flag");
+        for (int i = 0; i < 32; i++) begin
+          if (wr_data.strb[i]) begin
+            automatic longint a = beat_addr + i;
+            if ((a < write_low) || (a >= write_high)) begin
+              error($sformatf("byte written at %0h outside [%0h, %0h)", a, write_low, write_high));
+            end
+            if (written.exists(a)) error($sformatf("byte at %0h written twice", a));
+            written[a] = 1'b1;
+            mem[a]     = wr_data.data[8*i+:8];
+          end
+        end
+        wr_cmds[0].sent++;
+        if (wr_data.last) begin
+          resp_due.push_back(now + LATENCY);
+          void'(wr_cmds.pop_front());
+        end
+      end
+
+      if ((resp_due.size() != 0) && (resp_due[0] <= now)) begin
+        void'(resp_due.pop_front());
+        wr_resp_valid <= 1'b1;
+      end else begin
+        wr_resp_valid <= 1'b0;
+      end
+      wr_inflight  <= wr_inflight + WR_CNT_W'(accepted) - WR_CNT_W'(wr_resp_valid);
+      wr_cmd_ready <= ($urandom_range(99) < wr_cmd_rate);
+      wr_data_pick <= ($urandom_range(99) < wr_data_rate);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Probes: decisions and statistics resets of the current command
+  // ---------------------------------------------------------------------------
+  longint decisions;
+  longint first_decision;
+  longint last_decision;
+  int     token_index;
+  int     dut_resets     [$];
+
+  always @(posedge clk) begin
+    if (!u_dut.datapath_rst_n) begin
+      decisions   = 0;
+      token_index = 0;
+      dut_resets.delete();
+    end else begin
+      if (u_dut.u_range_coder.u_encoder.code_fire && !u_dut.u_range_coder.u_encoder.code_flush_r)
+      begin
+        if (decisions == 0) first_decision = now;
+        last_decision = now;
+        decisions++;
+      end
+      if (u_dut.u_range_coder.token_load && u_dut.u_range_coder.stat_valid_r) begin
+        if (u_dut.u_range_coder.fire) dut_resets.push_back(token_index);
+        token_index++;
+      end
+    end
+  end
+
+  // Nothing moves between commands
+  always @(posedge clk) begin
+    if (rst_n && cmd_ready && (wr_cmd_valid || wr_data_valid || rd_req_valid)) begin
+      error("lane traffic while idle");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // One command
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    string name;
+    int    start;
+    int    count;
+    bit    sc;
+    int    l_offset;
+    int    out_offset;
+    int    limit;
+    int    stop_after;
+    bit    verbose;
+    bit    quiet;
+  } job_t;
+
+  int result_cycles;
+
+  function automatic job_t job(input string name, input int start, input int count, input bit sc);
+    job_t j;
+    j.name       = name;
+    j.start      = start;
+    j.count      = count;
+    j.sc         = sc;
+    j.l_offset   = $urandom_range(63);
+    j.out_offset = $urandom_range(127);
+    j.limit      = 32'h0100_0000;
+    j.stop_after = -1;
+    j.verbose    = 0;
+    j.quiet      = 0;
+    return j;
+  endfunction
+
+  task automatic run_job(input job_t j);
+    longint    l_addr = L_BASE + j.l_offset;
+    longint    out_addr = OUT_BASE + j.out_offset;
+    int        model_length;
+    longint    accept_time;
+    longint    result_time;
+    bit        ok = 1;
+    int        errors_before = errors;
+    code_res_t result;
+
+    // Memory and model
+    mem.delete();
+    written.delete();
+    for (int i = 0; i < j.count; i++) mem[l_addr+i] = 8'(tbc_l_byte(j.start + i));
+    model_length = tbc_lane_encode(j.start, j.count, j.sc);
+    if (model_length < 0) begin
+      $display("FAIL %s: model error", j.name);
+      failed++;
+      return;
+    end
+    write_low   = out_addr;
+    write_high  = out_addr + ((model_length < j.limit) ? model_length : j.limit);
+    rd_requests = 0;
+    rd_cancels  = 0;
+    decisions   = 0;
+    token_index = 0;
+    dut_resets.delete();
+    wr_commands = 0;
+    wr_beats    = 0;
+
+    // Command
+    @(posedge clk);
+    cmd_valid     <= 1'b1;
+    cmd.l_addr    <= ADDR_W'(l_addr);
+    cmd.count     <= BLK_W'(j.count);
+    cmd.mtf_sc    <= j.sc;
+    cmd.out_addr  <= ADDR_W'(out_addr);
+    cmd.out_limit <= LEN_W'(j.limit);
+    cmd.job       <= JOB_W'($urandom_range(3));
+    accept_time = now;
+    do begin
+      @(posedge clk);
+      if (now - accept_time > 1000) begin
+        $display("FAIL %s: the lane takes no command", j.name);
+        $display("code_lane: %0d passed, %0d failed", passed, failed + 1);
+        $finish;
+      end
+    end while (!cmd_ready);
+    accept_time = now;
+    cmd_valid <= 1'b0;
+
+    // Result, with an optional stop
+    while (!res_valid) begin
+      if ((j.stop_after >= 0) && (now - accept_time >= j.stop_after)) stop <= 1'b1;
+      @(posedge clk);
+      if (now - accept_time > 64 * longint'(j.count) + 400000) begin
+        $display("FAIL %s: no result", j.name);
+        failed++;
+        return;
+      end
+    end
+    result_time = now;
+    result      = res;
+    while ($urandom_range(99) >= res_rate) @(posedge clk);
+    res_ready <= 1'b1;
+    @(posedge clk);
+    res_ready <= 1'b0;
+    stop      <= 1'b0;
+    result_cycles = int'(result_time - accept_time);
+
+    // Checks
+    if (result.cycles != CYCLE_W'(result_cycles)) begin
+      $display("FAIL %s: %0d cycles reported, %0d seen", j.name, result.cycles, result_cycles);
+      ok = 0;
+    end
+    if (wr_cmds.size() != 0 || resp_due.size() != 0 || wr_inflight != 0 || rd_busy) begin
+      $display("FAIL %s: memory traffic left after the result", j.name);
+      ok = 0;
+    end
+    if (j.stop_after >= 0) begin
+      if (!result.stopped) begin
+        $display("FAIL %s: stopped not set", j.name);
+        ok = 0;
+      end
+    end else if (model_length > j.limit) begin
+      if (!result.overflow || result.stopped) begin
+        $display("FAIL %s: overflow %0d stopped %0d, model length %0d over limit %0d", j.name,
+                 result.overflow, result.stopped, model_length, j.limit);
+        ok = 0;
+      end
+    end else begin
+      if (result.overflow || result.stopped || (result.length != LEN_W'(model_length))) begin
+        $display("FAIL %s: length %0d overflow %0d stopped %0d, model length %0d", j.name,
+                 result.length, result.overflow, result.stopped, model_length);
+        ok = 0;
+      end
+      if (written.size() != model_length) begin
+        $display("FAIL %s: %0d bytes written, model %0d", j.name, written.size(), model_length);
+        ok = 0;
+      end
+      if ((j.count == 0) && (rd_requests != 0 || wr_commands != 0)) begin
+        $display("FAIL %s: memory traffic for an empty quarter", j.name);
+        ok = 0;
+      end
+      if (decisions != tbc_lane_decisions()) begin
+        $display("FAIL %s: %0d decisions, model %0d", j.name, decisions, tbc_lane_decisions());
+        ok = 0;
+      end
+      if (dut_resets.size() != tbc_lane_resets()) begin
+        $display("FAIL %s: %0d statistics resets, model %0d", j.name, dut_resets.size(),
+                 tbc_lane_resets());
+        ok = 0;
+      end else begin
+        foreach (dut_resets[i]) begin
+          if (dut_resets[i] != tbc_lane_reset_token(i)) begin
+            $display("FAIL %s: reset after token %0d, model %0d", j.name, dut_resets[i],
+                     tbc_lane_reset_token(i));
+            ok = 0;
+          end
+        end
+      end
+    end
+
+    // Every byte written is the model's byte at that offset
+    for (int i = 0; i < model_length && ok; i++) begin
+      longint a = out_addr + i;
+      if (written.exists(a) && (mem[a] != 8'(tbc_lane_byte(i)))) begin
+        $display("FAIL %s: first bad byte %0d, got %02x, model %02x", j.name, i, mem[a],
+                 tbc_lane_byte(i));
+        ok = 0;
+      end
+    end
+    if (errors != errors_before) ok = 0;
+
+    if (ok && j.quiet) begin
+      return;
+    end else if (ok) begin
+      passed++;
+      $display("pass %s: %0d symbols, %0d bytes, %0d cycles%s", j.name, j.count, result.length,
+               result.cycles, (dut_resets.size() != 0) ? {", resets after tokens ", index_list(
+               dut_resets)} : "");
+      if (j.verbose && decisions > 0) begin
+        $display("     %s: %0.3f symbols/cycle, %0.3f decisions/cycle, %0.2f decisions/symbol,",
+                 j.name, real'(j.count) / result_cycles, real'(decisions) / result_cycles,
+                 real'(decisions) / j.count);
+        $display("     %s: %0.3f decisions/cycle between first and last decision", j.name,
+                 real'(decisions) / real'(last_decision - first_decision + 1));
+      end
+    end else begin
+      failed++;
+    end
+  endtask
+
+  function automatic string index_list(input int values[$]);
+    string text = "";
+    foreach (values[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", values[i])};
+    return text;
+  endfunction
+
+  task automatic set_rates(input int rate);
+    rd_req_rate  = rate;
+    rd_data_rate = rate;
+    wr_cmd_rate  = rate;
+    wr_data_rate = rate;
+    res_rate     = rate;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test list
+  // ---------------------------------------------------------------------------
+  initial begin
+    int     seed;
+    job_t   j;
+    int     block;
+    int     quarter;
+    int     worst;
+    longint symbols;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    cmd_valid = 1'b0;
+    cmd       = '0;
+    res_ready = 1'b0;
+    stop      = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Random quarters under backpressure
+    set_rates(60);
+    tbc_l_clear();
+    tbc_l_append_random(seed, 6000, 256);
+    run_job(job("random_plain", 0, 3000, 0));
+    run_job(job("random_sc", 3000, 3000, 1));
+    tbc_l_clear();
+    tbc_l_append_random(seed + 1, 8000, 3);
+    run_job(job("alphabet3_plain", 0, 8000, 0));
+    run_job(job("alphabet3_sc", 0, 8000, 1));
+
+    // Empty and single-symbol quarters
+    run_job(job("count_0", 0, 0, 0));
+    run_job(job("count_1_plain", 5, 1, 0));
+    run_job(job("count_1_sc", 6, 1, 1));
+    run_job(job("count_2", 6, 2, 1));
+
+    // Every output alignment of short substreams, so that the last byte ends
+    // beats and lines at every position
+    begin
+      automatic int sweep_failed = failed;
+      set_rates(100);
+      for (int offset = 0; offset < 128; offset++) begin
+        j = job($sformatf("align_%0d", offset), 3 * offset % 50, 1 + offset % 3, offset[0]);
+        j.out_offset = offset;
+        j.quiet = 1;
+        run_job(j);
+      end
+      if (failed == sweep_failed) begin
+        passed++;
+        $display("pass align_sweep: 128 output offsets");
+      end
+      set_rates(60);
+    end
+
+    // Text and log quarters at order 4
+    tbc_l_clear();
+    if (tbc_l_append_text(seed, 24000, 4, GEN_LOG) != 0) $display("FAIL log: model error");
+    run_job(job("log_plain", 0, 24000, 0));
+    run_job(job("log_sc", 0, 24000, 1));
+
+    // Text then random data: the statistics reset fires near the change
+    tbc_l_clear();
+    void'(tbc_l_append_text(seed + 2, 16384, 4, GEN_TEXT));
+    tbc_l_append_random(seed + 3, 6000, 256);
+    run_job(job("text_then_random_plain", 0, 22384, 0));
+    run_job(job("text_then_random_sc", 0, 22384, 1));
+
+    // All zeros: one run token
+    tbc_l_clear();
+    tbc_l_append_random(seed, 70000, 1);
+    run_job(job("zeros_70000", 0, 70000, 0));
+
+    // Overflow: the limit stops the lane and no byte lands past it
+    tbc_l_clear();
+    tbc_l_append_random(seed + 4, 4000, 256);
+    j       = job("overflow_limit_100", 0, 4000, 0);
+    j.limit = 100;
+    run_job(j);
+    j       = job("overflow_limit_1", 0, 4000, 1);
+    j.limit = 1;
+    run_job(j);
+    j       = job("overflow_one_short", 0, 600, 0);
+    j.limit = tbc_lane_encode(0, 600, 0) - 1;
+    run_job(j);
+    j       = job("limit_exact", 0, 600, 0);
+    j.limit = tbc_lane_encode(0, 600, 0);
+    run_job(j);
+
+    // Stops early, mid-stream and late, each followed by a clean command
+    j            = job("stop_at_start", 0, 4000, 0);
+    j.stop_after = 0;
+    run_job(j);
+    run_job(job("after_stop_1", 0, 2000, 1));
+    j            = job("stop_while_reading", 0, 4000, 1);
+    j.stop_after = 150;
+    run_job(j);
+    j            = job("stop_mid_stream", 0, 4000, 0);
+    j.stop_after = 3000;
+    run_job(j);
+    run_job(job("after_stop_2", 0, 4000, 0));
+
+    // Throughput: the four quarters of a 64 KiB text block at order 4,
+    // memory at full rate
+    set_rates(100);
+    block = 65536;
+    tbc_l_clear();
+    void'(tbc_l_append_text(seed + 5, block, 4, GEN_TEXT));
+    worst   = 0;
+    symbols = 0;
+    for (quarter = 0; quarter < 4; quarter++) begin
+      j = job(
+          $sformatf(
+              "text_quarter_%0d_%s", quarter, quarter[0] ? string'("sc") : string'("plain")
+          ),
+          quarter * block / 4,
+          block / 4,
+          quarter[0]
+      );
+      j.verbose = 1;
+      run_job(j);
+      if (result_cycles > worst) worst = result_cycles;
+      symbols += block / 4;
+    end
+    $display(
+        "     four lanes on text at order 4: %0.3f input bytes per cycle (%0d bytes, %0d cycles)",
+        real'(symbols) / worst, symbols, worst);
+
+    $display("code_lane: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
