@@ -1,0 +1,86 @@
+# =============================================================================
+# Makefile
+# Lint, elaboration, tests and flows of Duddon-BSC
+# =============================================================================
+
+SHELL        := /bin/bash
+.SHELLFLAGS  := -eo pipefail -c
+BUILD        ?= build
+JOBS         ?= $(shell nproc)
+RTL_F        := rtl/dbs_top.f
+RTL_ASAP7_F  := rtl/dbs_top_asap7.f
+# Simulation models of the ASAP7 macros, for lint of the mapped build only
+ASAP7_MODELS := $(wildcard rtl/common/asap7/*.sv)
+VERILATOR    ?= verilator
+SLANG        ?= slang
+YOSYS        ?= yosys
+
+# Yosys's abc can hang on a long TMPDIR
+export TMPDIR := /tmp
+
+.PHONY: all lint lint-verilator lint-slang elab test help
+
+all: lint test elab
+
+help:
+	@echo "make lint      Verilator -Wall and slang on each shipped build"
+	@echo "make elab      Yosys structural checks of the whole design"
+	@echo "make test      unit and top-level tests"
+	@echo "make ratio     compressed size against bz2 level 9"
+	@echo "make synth     ASAP7 synthesis and timing (outside CI)"
+	@echo "make mutants   mutant campaign"
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+# Waivers live in rtl/lint.vlt, each with its reason.
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module dbs_top rtl/lint.vlt
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR_LINT) -f $(RTL_F)
+	$(VERILATOR_LINT) -DDBS_ASAP7 -f $(RTL_ASAP7_F) $(ASAP7_MODELS)
+
+lint-slang:
+	$(SLANG) --top dbs_top -f $(RTL_F)
+	$(SLANG) --top dbs_top -DDBS_ASAP7 -f $(RTL_ASAP7_F) $(ASAP7_MODELS)
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log syn/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+include dv/model/model.mk
+include $(wildcard dv/unit/*/*.mk)
+include dv/tb/tb.mk
+include formal/formal.mk
+include syn/syn.mk
+
+TESTS ?= test-model test-common test-mem test-sort test-code test-sched test-top
+
+test: $(TESTS)
+
+# Register, queue and error paths at the top level, for the queue's mutants
+TOP_QUICK    := smoke regs abort halt invalid slverr reset_first
+
+.PHONY: test-top-quick mutants mutants-ci
+
+test-top-quick:
+	$(MAKE) test-top TB_TESTS="$(TOP_QUICK)" TB_TESTS_TWO=
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+# The table dv/mutants/mutants.tsv lists deliberate test bugs. Each is applied to
+# a copy of the tree under $(BUILD)/mutants and run against its own test.
+MUTANT_UNITS ?= common mem sort code sched queue
+
+mutants:
+	dv/mutants/run.sh $(MUTANT_UNITS)
