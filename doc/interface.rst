@@ -209,13 +209,28 @@ The bits of STATUS are defined by the following table.
    1    HALTED    HALT is 1 and IDLE is 1
    2    FATAL     A descriptor fetch or completion write failed. The queue has
                   stopped and only a reset restarts it.
-   3    BUSY      At least one job is in the engine
+   3    BUSY      The complement of IDLE
    ===  ========  ================================================================
+
+IDLE also reads 0 while the queue is enabled and not halted and descriptors
+have been posted that are not yet fetched or handed over. HALTED and the IDLE
+interrupt event follow the HALT bit only, and the event needs IDLE to rise, so
+setting HALT on an engine that is already idle raises no event.
+
+The queue fetches up to four descriptors ahead. While HALT is 1, descriptors
+already fetched (DQ_CONS has passed them) wait in the queue. They do not hold
+IDLE low, HALT_ABORT does not abort them, they run when HALT is cleared, and a
+reset loses them without a completion. A job that the queue had already offered
+to the scheduler when HALT was set is still taken.
 
 SCRATCH_BASE_LO, SCRATCH_BASE_HI, SCRATCH_SIZE, SCRATCH_BLOCK, DQ_BASE_LO,
 DQ_BASE_HI, CQ_BASE_LO and CQ_BASE_HI can be written only while IDLE is 1.
 Writes at other times are dropped with OKAY, so the layout never changes under
 a running job.
+
+ERR_INDEX, ERR_ADDR and ERR_INFO are written on every error response. ERR_INDEX
+is not defined when ERR_INFO bit 3 is set, because a ring access belongs to no
+job.
 
 SORT_CYCLES is written when a block's sort ends and CODE_CYCLES when a block's
 coding ends, each as one 32-bit value. A read in the same cycle as an update

@@ -1,0 +1,104 @@
+# Duddon-BSC
+
+Duddon-BSC is a block-sorting compression engine in SystemVerilog. It sorts
+each block of 1 KiB to 16 MiB by a limited context of order 1 to 8 with
+four-lane radix passes, recodes the result by move-to-front with zero runs, and
+codes it with an adaptive binary range coder. It has one 256-bit AXI4 master,
+one AXI4-Lite register port and one interrupt, and it only compresses.
+
+```
+             AXI4-Lite                                   o_irq
+                 |                                         ^
+        +--------v-----------------------------------------+------+
+        | dbs_csr, dbs_job_queue: registers, descriptor and        |
+        | completion rings, abort, halt                            |
+        +--------+------------------------------------------------+
+                 | jobs                      completions ^
+        +--------v-------------------------------------------------+
+        | dbs_block_sched, dbs_stream_writer: block pipeline,      |
+        | two block slots, headers, substream copy                 |
+        +----+---------------------------+------------------------+
+             | sort block j+1            | code block j
+   +---------v-----------------+   +-----v--------------------------+
+   | dbs_sort_engine           |   | dbs_code_lane x4               |
+   |  dbs_key_former    x4     |   |  dbs_mtf_rle                   |
+   |  dbs_scatter_lane  x4     |   |  dbs_range_coder               |
+   |  dbs_sort_ctrl            |   +-----+--------------------------+
+   +---------+-----------------+         |
+             |                           |
+        +----v---------------------------v-------------------------+
+        | dbs_mem_master: 10 read streams, 10 write streams        |
+        +----------------------------+-----------------------------+
+                                     | AXI4, 256-bit
+```
+
+## Features
+
+- Limited-order sort transform of order 1 to 8, chosen per job, as least
+  significant digit radix passes over four lanes with one byte histogram per
+  block. Every phase is padded, so the transform time depends only on the block
+  size and the order.
+- Move-to-front in the plain or the second-chance variant, chosen per job, with
+  zero-run tokens.
+- Binary range coder with 99 contexts of 12-bit probabilities, a statistics
+  reset rule and exact carry handling, in four coding lanes per block.
+- Sorting of block j+1 overlaps coding of block j, also across jobs.
+- A 64-entry descriptor ring and a 64-entry completion ring in memory, abort
+  per job, halt with an idle status, errors charged to the job that caused
+  them.
+- The container format, the register map and the microarchitecture are in
+  doc/specification.rst, doc/interface.rst and doc/design.rst. The register
+  header for software is include/dbs_regs.h.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| rtl/ | The RTL, with rtl/dbs_top.f (simulation and lint) and rtl/dbs_top_asap7.f (ASAP7 mapping) |
+| dv/model/ | C reference model over DPI-C, with the decoder and the inverse transform |
+| dv/bfm/, dv/tb/ | AXI4 memory and AXI4-Lite bus-functional models, top-level testbench and tests |
+| dv/unit/ | Testbenches of the common modules, the memory master, the sort engine, the coding lane and the scheduler |
+| dv/mutants/ | Mutant table and the scripts that draw and run it |
+| formal/ | SymbiYosys jobs and the coverage flow |
+| syn/ | Elaboration checks, ASAP7 synthesis, timing and layout configuration |
+| doc/ | Specification, interface, microarchitecture, design review, known issues |
+
+## Use
+
+The test commands of the repository, which CI runs in this order, are:
+
+```
+make lint test elab formal
+make mutants
+```
+
+Verilator 5.052, slang, Yosys with read_slang, Python 3 and a C compiler are
+needed. `.ci/run` checks them and installs the Debian packages that are missing.
+
+## Measured results
+
+Results are given with the make target that measured them.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Transform time, 1 MiB block, order 4, memory of 200-cycle latency | at most 1.5 cycles per byte | 1,151,745 cycles, 1.098 cycles per byte, equal to T(n, k) of the specification | `make test-sort-perf` |
+| Transform time spread across random, constant, ramp, periodic and text data, 64 KiB at orders 1, 4 and 8 | at most 2% | 0.000% (every block took exactly T(n, k)) | `make test-sort` |
+| Transform time spread at the top level, 64 KiB, order 4 | at most 2% | 0.000% | `make test-top` (transform_time) |
+| Coder throughput on the generated text at order 4, top level, 64 KiB | at least 0.5 bytes per cycle | 0.959 bytes per cycle | `make test-top` (coder_rate) |
+| Compressed size at order 6, 4 MiB blocks, generated text and log set (8 MiB each) | at most 110% of bz2 level 9 | 94.45% | `make ratio` |
+| Decisions per input byte on the generated text, order 4 | none | 2.26 | `make ratio` |
+
+The compressed-size figure comes from the C reference model. The RTL's output is
+compared byte for byte with the model's stream for the same input and options in
+every top-level test, and every RTL stream is decoded back to its input by the
+model's decoder, so the figure holds for the RTL at the sizes that were
+simulated. A 4 MiB block was not simulated at the top level.
+
+Synthesis of single units (`make synth SYNTH_TOP=dbs_range_coder`, and likewise
+for dbs_mtf_rle, dbs_key_former, dbs_scatter_lane and dbs_mem_master) meets
+2,780 ps at the slow corner with positive slack. The state of the whole design
+is given in doc/known_issues.rst.
+
+## Known issues
+
+See doc/known_issues.rst.
