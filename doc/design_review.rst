@@ -1,0 +1,168 @@
+===========================================
+Duddon-BSC Block-Sorting Compression Engine
+===========================================
+
+Design Review Record
+====================
+
+1. Scope
+========
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through the plan and
+reported the faults that they could show. A second reading of the plan against
+the requirements added two more cases. Each row gives the failing case, its
+severity, the fix that the design carries, and the test or run that covers it.
+The last column states whether that test has been run on the design as it
+stands and with what result.
+
+2. Findings
+===========
+
+The findings of the architecture review are listed in the following table.
+
+.. list-table:: Architecture review findings
+   :header-rows: 1
+   :widths: 5 30 8 27 20 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - R1
+     - One substream buffer for all blocks. The copy of block j's lane 1 and
+       block j+1's lane 1 share an offset, and with long read latency the copy
+       reads block j+1's bytes, or a write that has no response yet.
+     - Critical
+     - Two block slots alternate by block parity. The copy starts after every
+       write response of lanes 1 to 3, and a slot is freed only after its copy
+       has returned.
+     - test-top slot_reuse (a 32 KiB job, then small jobs, read and write
+       response latency 2,000 cycles), test-sched slot tests
+     - Run, passes
+   * - R2
+     - The CRC and primary index of block j are overwritten by block j+1's
+       pre-read and last pass before block j's header is written.
+     - Critical
+     - A block record is latched into the block slot when the block is sorted,
+       and the stream writer reads it from there.
+     - test-top multi_block, back_to_back (orders and variants differ), every
+       header checked by the model's decoder
+     - Run, passes
+   * - R3
+     - The histogram sections are cleared only before a pass, so after reset or
+       a stopped block the pre-read adds to stale counts and records land
+       outside the array.
+     - Critical
+     - A 256-cycle clear sweep after reset and after any stopped block, before
+       a block is accepted. RAM models start with random contents.
+     - test-sort stop cases (six stop points, each followed by a clean block),
+       test-top abort and slverr, random RAM and flop start in every simulation
+     - Run, passes
+   * - R4
+     - A reset of one instance in mid-traffic leaves a write burst half sent on
+       the shared fabric, and stale read data lands on reused IDs.
+     - Critical
+     - HALT with an IDLE status. A reset alone is allowed only while idle, and a
+       reset in mid-traffic comes with the fabric port's reset.
+     - test-top reset_traffic, reset_first (access in the first cycle after
+       reset), two_inst (halt and reset of one instance while the other runs,
+       and a reset together with its fabric port)
+     - Run, passes
+   * - R5
+     - A 512-byte read from an unaligned address spans 17 beats, and a 128-byte
+       write from one spans 5, overrunning a read slot or a burst window.
+     - Critical
+     - Read bursts end at 512-byte boundaries. Write bursts stay inside one
+       128-byte line.
+     - test-mem random alignment, test-top unaligned, AXI protocol assertions
+       on the port in every top-level test
+     - Run, passes
+   * - R6
+     - The ramp x[i] = i mod 256 completes all 1,024 lines of the four lanes
+       within 256 cycles, 4,096 beats against one write beat per cycle, and the
+       key former's pass grows by about 47%.
+     - Major
+     - A flush FIFO of 256 lines per lane absorbs the burst at orders up to 4.
+     - test-sort timing spread with the ramp pattern, test-sort-perf ramp at
+       1 MiB
+     - Run, passes
+   * - R7
+     - The partial lines flushed at the end of a pass depend on the data, so the
+       transform time varies by 2.9% at 512 KiB and 22% at 64 KiB.
+     - Critical
+     - Every phase is padded to a count that is a function of n and k
+       (specification section 2.7).
+     - test-sort timing spread at 64 KiB for orders 1, 4 and 8 on random,
+       constant, ramp, periodic and text data, test-top transform_time
+     - Run, passes (spread 0.000%). The 1 KiB spread is not yet a test.
+   * - R8
+     - Text needs more than 2.2 decisions per byte. Two coding lanes give about
+       0.57 bytes per cycle before lane imbalance, too close to 0.5.
+     - Major
+     - Four coding lanes on the quarters of L, two read slots each, and the
+       substream count in the block header.
+     - test-top coder_rate on text at order 4, decisions per byte from make
+       ratio
+     - Run, passes (0.959 bytes per cycle)
+   * - R9
+     - The scratch formula ignored the 4 KiB rounding of each array, so small
+       block sizes got overlapping arrays.
+     - Minor
+     - Every array is rounded up to 4 KiB, and the specification gives the
+       formula.
+     - test-top invalid (formula size passes and 4 KiB less is INVALID, at a
+       4 KiB block size)
+     - Run, passes. The 1 KiB and 2 KiB cases are not yet in the suite.
+   * - R10
+     - The record phase read only the lane's quarter, while the last k records
+       of every lane need the next lane's first bytes.
+     - Minor
+     - The record phase reads the pre-read window [Q(q), Q(q+1)+k) cyclically,
+       replayed when n < k.
+     - test-sort and test-top short_k1 to short_k8 (blocks of 1 to 40 bytes
+       at every order)
+     - Run, passes
+
+3. Second Reading
+=================
+
+The cases of the second reading are listed in the following table.
+
+.. list-table:: Second reading
+   :header-rows: 1
+   :widths: 5 30 8 27 20 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - S1
+     - The scratch layout followed each job's block size. A job with 16 MiB
+       blocks sorting into array A overwrote the L buffer of a 4 MiB block of
+       the previous job that was still being coded.
+     - Critical
+     - The layout is fixed by SCRATCH_BLOCK, the largest block size it is laid
+       out for, and not by the job. Jobs with a larger block size are INVALID,
+       and the scratch registers can be written only while the engine is idle.
+     - test-top slot_reuse (a small-block job behind a large-block job) and
+       random_jobs (random block sizes)
+     - Run, passes. A large-block job behind a small-block one is not yet a
+       directed test.
+   * - S2
+     - The completion ring had no host read index. After 64 unread
+       completions the 65th overwrote entry 0.
+     - Major
+     - CQ_CONS is written by the host, and the engine holds a completion while
+       the ring is full.
+     - Not yet a top-level test. The rule was checked by a development
+       testbench of the queue that is not part of the suite.
+     - Open, listed in the known issues
+
+The reviewers also ran n = 10, k = 2 and x = "ababbabaab" through the lanes and
+passes of the plan and got L = "bbbababaaa" with primary index 4. That case is
+a directed test of the model, the sort engine and the top level.

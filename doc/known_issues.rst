@@ -1,0 +1,78 @@
+===========================================
+Duddon-BSC Block-Sorting Compression Engine
+===========================================
+
+Known Issues
+============
+
+1. Open Items
+=============
+
+The following table lists every failing test, missed target, feature not yet
+built and weakness known at this revision, each with its reason. An item that
+is fixed leaves the table.
+
+.. list-table:: Known issues
+   :header-rows: 1
+   :widths: 6 40 54
+
+   * - ID
+     - Item
+     - Reason or state
+   * - K1
+     - The coverage target (90% of lines and branches) is not run in CI and
+       its figure is not yet measured on the whole suite.
+     - make coverage exists (formal/formal.mk) and reruns every unit and
+       top-level test with coverage counting, which doubles the test time.
+       It was left out of CI until the run time is brought within the half
+       hour that CI aims at.
+   * - K2
+     - The completion ring full case (65 or more completions with the host not
+       advancing CQ_CONS) is not yet a top-level test.
+     - The rule is built and was exercised by a development testbench of the
+       queue that is not part of the suite.
+   * - K3
+     - The scratch size check at 1 KiB and 2 KiB block sizes, and a
+       large-block job queued behind a small-block job, are not yet directed
+       top-level tests.
+     - test-top invalid checks the formula at a 4 KiB block size, and
+       random_jobs and slot_reuse mix block sizes.
+   * - K4
+     - The mutant table is run by CI (make mutants), and its survivors have
+       not yet been analysed.
+     - The table was drawn and committed before any run. Survivors will get a
+       new test or an equivalence proof.
+   * - K5
+     - The place-and-route run (make pnr) and a synthesis of the whole design
+       have not been completed.
+     - Single units were synthesized and meet 2,780 ps at the slow corner
+       (make synth SYNTH_TOP=unit). Timing is from synthesis only.
+   * - K6
+     - Pin polarity and hold behaviour of the ASAP7 fakeram and fakeregfile
+       macros are assumed (active-high enables, write mask 1 writes, output
+       held while not enabled).
+     - The platform's Liberty files do not state them, and the platform's own
+       Verilog models are not usable, so the project's models in
+       rtl/common/asap7 follow these assumptions.
+   * - K7
+     - The statistics reset never fires on the generated text and log set at
+       orders 4 and 6.
+     - Only synthetic quarters that switch from text to random data exercise
+       it (test-model, test-code). The rule is as specified.
+   * - K8
+     - A record whose output slot would be at or past n is dropped by the
+       scatter lane without an error.
+     - This can only happen if the source changes between the pre-read and the
+       record phase, or after a read error, which the scheduler already ends
+       with a stop.
+   * - K9
+     - The coding lane testbench reads design internals to get the reset token
+       index and the decision count, and no test drives read or write error
+       flags into a coding lane.
+     - Errors reach the lane only as a stop from the scheduler, which the
+       top-level slverr and decerr tests cover.
+   * - K10
+     - test-sort-perf (1 MiB at orders 4 and 8, 16 MiB at order 2) is not run
+       in CI.
+     - It takes about 20 minutes of one core. CI measures the 1 MiB order 4
+       transform at the top level (test-top transform_time).
