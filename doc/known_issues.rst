@@ -76,3 +76,20 @@ is fixed leaves the table.
        in CI.
      - It takes about 20 minutes of one core. CI measures the 1 MiB order 4
        transform at the top level (test-top transform_time).
+   * - K11
+     - The written-once check of the top-level testbench counts all passes on
+       one array together, so a byte written twice by one pass and missed by
+       another pass on the same array would cancel out.
+     - test-sort checks every pass's output array on its own and would catch
+       it at the unit level.
+   * - K12
+     - The rule that a register read and write accepted in the same cycle are
+       ordered read first is not tested at the top level.
+     - It was checked only by a development testbench of the register file
+       that is not part of the suite.
+   * - K13
+     - The top-level suite takes about 67 CPU-minutes, and each of its two
+       Verilator builds 5 to 9 minutes, so CI runs longer than the half hour
+       it aims at.
+     - The eight short-block tests alone simulate about 14 million cycles,
+       because every pass of a tiny block is padded to about 9,000 cycles.
