@@ -8,7 +8,6 @@ TB_SEED       ?= 1
 TB_TIMEOUT    ?= 1800
 TB_ARGS       ?=
 TB_RTL_F      ?= rtl/dbs_top.f
-TB_STUB       ?= 0
 
 TB_TESTS      ?= smoke reviewer \
                  short_k1 short_k2 short_k3 short_k4 short_k5 short_k6 short_k7 short_k8 \
@@ -17,12 +16,7 @@ TB_TESTS      ?= smoke reviewer \
                  slot_reuse invariants transform_time coder_rate
 TB_TESTS_TWO  ?= two_inst
 
-# The stub only lets the harness build without the engine
-ifeq ($(TB_STUB)$(wildcard $(TB_RTL_F)),0$(TB_RTL_F))
 TB_DUT        := -f $(TB_RTL_F)
-else
-TB_DUT        := rtl/pkg/dbs_pkg.sv dv/tb/dbs_top_stub.sv
-endif
 
 TB_SV         := dv/bfm/dbs_axi_mem.sv dv/bfm/dbs_axi_checker.sv dv/bfm/dbs_axil_checker.sv \
                  dv/bfm/dbs_axil_master.sv dv/tb/tb_top.sv
@@ -30,7 +24,7 @@ TB_C          := dv/bfm/dbs_axi_mem.c dv/tb/tb_util.c dv/model/dbs_model.c dv/mo
                  dv/model/dbs_model_dpi.c
 TB_DEPS       := $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh dv/model/dbs_model_dpi.svh \
                  dv/bfm/dbs_axi_mem.h dv/model/dbs_model.h $(wildcard rtl/*/*.sv rtl/*/*/*.sv) \
-                 $(wildcard $(TB_RTL_F)) dv/tb/dbs_top_stub.sv
+                 $(wildcard $(TB_RTL_F))
 
 # X and initial values are random, and RAM models start random too
 TB_VFLAGS     := --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
