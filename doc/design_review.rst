@@ -39,8 +39,9 @@ The findings of the architecture review are listed in the following table.
      - Two block slots alternate by block parity. The copy starts after every
        write response of lanes 1 to 3, and a slot is freed only after its copy
        has returned.
-     - test-top slot_reuse (a 32 KiB job, then small jobs, read and write
-       response latency 2,000 cycles), test-sched slot tests
+     - test-top many_small_after_large and slot_reuse (a large block, then
+       small jobs, read and write response latency 2,000 cycles), test-sched
+       slot tests
      - Run, passes
    * - R2
      - The CRC and primary index of block j are overwritten by block j+1's
@@ -95,9 +96,10 @@ The findings of the architecture review are listed in the following table.
      - Critical
      - Every phase is padded to a count that is a function of n and k
        (specification section 2.7).
-     - test-sort timing spread at 64 KiB for orders 1, 4 and 8 on random,
-       constant, ramp, periodic and text data, test-top transform_time
-     - Run, passes (spread 0.000%). The 1 KiB spread is not yet a test.
+     - test-top timing_spread at 1 KiB and 64 KiB for orders 1, 4 and 8 on
+       random, constant, ramp and periodic data, test-sort at 64 KiB with text
+       data too, test-top transform_time
+     - Run, passes (spread 0.000%, every block took T(n, k))
    * - R8
      - Text needs more than 2.2 decisions per byte. Two coding lanes give about
        0.57 bytes per cycle before lane imbalance, too close to 0.5.
@@ -113,9 +115,9 @@ The findings of the architecture review are listed in the following table.
      - Minor
      - Every array is rounded up to 4 KiB, and the specification gives the
        formula.
-     - test-top invalid (formula size passes and 4 KiB less is INVALID, at a
-       4 KiB block size)
-     - Run, passes. The 1 KiB and 2 KiB cases are not yet in the suite.
+     - test-top scratch_exact (formula size passes, the formula less one byte
+       is INVALID, at 1 KiB and 2 KiB) and invalid
+     - Run, passes
    * - R10
      - The record phase read only the lane's quarter, while the last k records
        of every lane need the next lane's first bytes.
@@ -149,19 +151,19 @@ The cases of the second reading are listed in the following table.
      - The layout is fixed by SCRATCH_BLOCK, the largest block size it is laid
        out for, and not by the job. Jobs with a larger block size are INVALID,
        and the scratch registers can be written only while the engine is idle.
-     - test-top slot_reuse (a small-block job behind a large-block job) and
-       random_jobs (random block sizes)
-     - Run, passes. A large-block job behind a small-block one is not yet a
-       directed test.
+     - test-top mixed_block_sizes (a large-block job behind a small-block job
+       and the reverse, sort overlapping coding, and a block size above
+       SCRATCH_BLOCK), slot_reuse, random_jobs
+     - Run, passes
    * - S2
      - The completion ring had no host read index. After 64 unread
        completions the 65th overwrote entry 0.
      - Major
      - CQ_CONS is written by the host, and the engine holds a completion while
        the ring is full.
-     - Not yet a top-level test. The rule was checked by a development
-       testbench of the queue that is not part of the suite.
-     - Open, listed in the known issues
+     - test-top completion_ring_full (more than 64 jobs with CQ_CONS held,
+       then released)
+     - Run, passes
 
 The reviewers also ran n = 10, k = 2 and x = "ababbabaab" through the lanes and
 passes of the plan and got L = "bbbababaaa" with primary index 4. That case is

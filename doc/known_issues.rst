@@ -27,67 +27,63 @@ is fixed leaves the table.
        It was left out of CI until the run time is brought within the half
        hour that CI aims at.
    * - K2
-     - The completion ring full case (65 or more completions with the host not
-       advancing CQ_CONS) is not yet a top-level test.
-     - The rule is built and was exercised by a development testbench of the
-       queue that is not part of the suite.
+     - Test ring_races checks that a write-one-to-clear of IRQ_STATUS.DONE
+       racing new completions was seen with both outcomes. At seed 1 it is,
+       and at seed 2 the run does not reach both outcomes and reports a
+       failure.
+     - The race is timed by random delays. The outcome that was reached was
+       correct at every seed run (1, 2 and 3).
    * - K3
-     - The scratch size check at 1 KiB and 2 KiB block sizes, and a
-       large-block job queued behind a small-block job, are not yet directed
-       top-level tests.
-     - test-top invalid checks the formula at a 4 KiB block size, and
-       random_jobs and slot_reuse mix block sizes.
-   * - K4
      - The mutant table is run by CI (make mutants), and its survivors have
        not yet been analysed.
      - The table was drawn and committed before any run. Survivors will get a
        new test or an equivalence proof.
-   * - K5
+   * - K4
      - The place-and-route run (make pnr) and a synthesis of the whole design
        have not been completed.
      - Single units were synthesized and meet 2,780 ps at the slow corner
        (make synth SYNTH_TOP=unit). Timing is from synthesis only.
-   * - K6
+   * - K5
      - Pin polarity and hold behaviour of the ASAP7 fakeram and fakeregfile
        macros are assumed (active-high enables, write mask 1 writes, output
        held while not enabled).
      - The platform's Liberty files do not state them, and the platform's own
        Verilog models are not usable, so the project's models in
        rtl/common/asap7 follow these assumptions.
-   * - K7
+   * - K6
      - The statistics reset never fires on the generated text and log set at
        orders 4 and 6.
      - Only synthetic quarters that switch from text to random data exercise
        it (test-model, test-code). The rule is as specified.
-   * - K8
+   * - K7
      - A record whose output slot would be at or past n is dropped by the
        scatter lane without an error.
      - This can only happen if the source changes between the pre-read and the
        record phase, or after a read error, which the scheduler already ends
        with a stop.
-   * - K9
+   * - K8
      - The coding lane testbench reads design internals to get the reset token
        index and the decision count, and no test drives read or write error
        flags into a coding lane.
      - Errors reach the lane only as a stop from the scheduler, which the
        top-level slverr and decerr tests cover.
-   * - K10
+   * - K9
      - test-sort-perf (1 MiB at orders 4 and 8, 16 MiB at order 2) is not run
        in CI.
      - It takes about 20 minutes of one core. CI measures the 1 MiB order 4
        transform at the top level (test-top transform_time).
-   * - K11
+   * - K10
      - The written-once check of the top-level testbench counts all passes on
        one array together, so a byte written twice by one pass and missed by
        another pass on the same array would cancel out.
      - test-sort checks every pass's output array on its own and would catch
        it at the unit level.
-   * - K12
+   * - K11
      - The rule that a register read and write accepted in the same cycle are
        ordered read first is not tested at the top level.
      - It was checked only by a development testbench of the register file
        that is not part of the suite.
-   * - K13
+   * - K12
      - The top-level suite takes about 67 CPU-minutes, and each of its two
        Verilator builds 5 to 9 minutes, so CI runs longer than the half hour
        it aims at.

@@ -13,7 +13,9 @@ TB_TESTS      ?= smoke reviewer \
                  short_k1 short_k2 short_k3 short_k4 short_k5 short_k6 short_k7 short_k8 \
                  multi_block back_to_back zero_length unaligned patterns random_jobs \
                  slverr decerr fatal abort halt invalid overflow regs reset_first reset_traffic \
-                 slot_reuse invariants transform_time coder_rate
+                 slot_reuse invariants transform_time coder_rate \
+                 many_small_after_large mixed_block_sizes completion_ring_full scratch_exact \
+                 ring_races abort_states timing_spread
 TB_TESTS_TWO  ?= two_inst
 
 TB_DUT        := -f $(TB_RTL_F)
@@ -22,7 +24,7 @@ TB_SV         := dv/bfm/dbs_axi_mem.sv dv/bfm/dbs_axi_checker.sv dv/bfm/dbs_axil
                  dv/bfm/dbs_axil_master.sv dv/tb/tb_top.sv
 TB_C          := dv/bfm/dbs_axi_mem.c dv/tb/tb_util.c dv/model/dbs_model.c dv/model/dbs_gen.c \
                  dv/model/dbs_model_dpi.c
-TB_DEPS       := $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh dv/model/dbs_model_dpi.svh \
+TB_DEPS       := $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh dv/tb/tests/tb_review_tests.svh dv/model/dbs_model_dpi.svh \
                  dv/bfm/dbs_axi_mem.h dv/model/dbs_model.h $(wildcard rtl/*/*.sv rtl/*/*/*.sv) \
                  $(wildcard $(TB_RTL_F))
 

@@ -1030,7 +1030,7 @@ function automatic bit known_test(input string name);
     "transform_time": return 1'b1;
     "coder_rate": return 1'b1;
     "two_inst": return 1'b1;
-    default: return 1'b0;
+    default: return known_review_test(name);
   endcase
 endfunction
 
