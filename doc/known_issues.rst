@@ -89,3 +89,12 @@ is fixed leaves the table.
        it aims at.
      - The eight short-block tests alone simulate about 14 million cycles,
        because every pass of a tiny block is padded to about 9,000 cycles.
+   * - K13
+     - The steady-state throughput of the whole engine on multi-block jobs is
+       not yet reported.
+     - The transform and coder figures are measured on their own. The
+       multi-block tests check the output but print no throughput figure.
+   * - K14
+     - dbs_key_former and dbs_record_reader carry the same read request and
+       cancel logic.
+     - It works in both and is tested, but it could be one common module.
