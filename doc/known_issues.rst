@@ -20,12 +20,14 @@ is fixed leaves the table.
      - Item
      - Reason or state
    * - K1
-     - The coverage target (90% of lines and branches) is not run in CI and
-       its figure is not yet measured on the whole suite.
-     - make coverage exists (formal/formal.mk) and reruns every unit and
-       top-level test with coverage counting, which doubles the test time.
-       It was left out of CI until the run time is brought within the half
-       hour that CI aims at.
+     - The coverage target is not run in CI, and make coverage fails on two of
+       the test plan's cover points (a block shorter than its order, the
+       statistics reset) that the measured run did not hit.
+     - Measured on the unit testbenches and 13 of the top-level tests: 98.9%
+       of lines and 98.7% of branches of rtl/, with 15 waivers, each with its
+       reason. The run doubles the test time, so it was left out of CI. The
+       64-write limit of the memory master is proven only on a reduced
+       package to depth 14, and no formal property covers the scatter lane.
    * - K2
      - Test ring_races checks that a write-one-to-clear of IRQ_STATUS.DONE
        racing new completions was seen with both outcomes. At seed 1 it is,

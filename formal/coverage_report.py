@@ -105,9 +105,10 @@ def main():
         result = ""
         if os.path.exists(log):
             with open(log, encoding="utf-8", errors="replace") as handle:
-                summary = [text.strip() for text in handle if " passed, " in text and " failed" in text]
+                summary = [text.strip() for text in handle
+                           if re.fullmatch(r"\S+: \d+ passed, \d+ failed", text.strip())]
             result = summary[-1] if summary else "no result line"
-        run_lines.append(f"{status:<28} {len(files):>3} data files   {result}")
+        run_lines.append(f"{status:<34} {len(files):>3} data files   {result}")
         if not files:
             problems.append(f"{name} left no coverage data (see {log})")
         data_files.extend(files)
@@ -177,6 +178,13 @@ def main():
         problems.append(f"{path} has no coverage data, so it was not simulated by these runs")
     total = {kind: [sum(per_file[path][kind][0] for path in per_file),
                     sum(per_file[path][kind][1] for path in per_file)] for kind in KINDS}
+
+    if args.top == "1":
+        for name in sorted(covers):
+            if covers[name] == 0:
+                problems.append(f"cover point {name} was not hit")
+        if not covers:
+            problems.append("no cover point was recorded")
 
     def percent(pair):
         return 100.0 * pair[0] / pair[1] if pair[1] else 100.0

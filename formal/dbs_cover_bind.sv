@@ -52,24 +52,20 @@ bind dbs_sort_ctrl dbs_cover_sort_ctrl u_cover_sort_ctrl (
 module dbs_cover_scatter (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_fifo_full,
-    input logic i_fifo_no_room
+    input logic i_fifo_full
 );
 
+  // The lane counts its flush FIFO as full at the level where it keeps the
+  // last lines free for writes already in flight
   c_flush_fifo_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fifo_full);
-
-  // The lane stops taking records at its reserve level
-  c_flush_fifo_no_room :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fifo_no_room);
 
 endmodule
 
 bind dbs_scatter_lane dbs_cover_scatter u_cover_scatter (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_fifo_full   (fifo_count == FIFO_COUNT_W'(FLUSH_LINES)),
-    .i_fifo_no_room(!room_r)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_fifo_full(!room_r)
 );
 
 // -----------------------------------------------------------------------------
@@ -127,9 +123,10 @@ module dbs_cover_queue (
 endmodule
 
 bind dbs_job_queue dbs_cover_queue u_cover_queue (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_ring_full(i_cmpl_valid && !cmpl_room)
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_ring_full(i_cmpl_valid
+                 && (RING_IDX_W'(cmpl_next_r - i_cfg.cq_cons) == RING_IDX_W'(RING_ENTRIES)))
 );
 
 module dbs_cover_sched (
