@@ -41,10 +41,14 @@ is fixed leaves the table.
      - The table was drawn and committed before any run. Survivors will get a
        new test or an equivalence proof.
    * - K4
-     - The place-and-route run (make pnr) and a synthesis of the whole design
-       have not been completed.
-     - Single units were synthesized and meet 2,780 ps at the slow corner
-       (make synth SYNTH_TOP=unit). Timing is from synthesis only.
+     - The whole design misses 2,780 ps by 410 ps in synthesis (make synth),
+       on 132 endpoints of the scatter lane's write-combining line path, and
+       make pnr has routed only dbs_key_former.
+     - Every failing path runs into the 1,024-bit line net that feeds 32
+       macro write-data pins, which is not buffered before placement. The
+       lane alone meets timing at +298 ps after floorplan sizing. Every other
+       unit has at least +443 ps in the top. At 541,483 cells the top can be
+       laid out only unit by unit.
    * - K5
      - Pin polarity and hold behaviour of the ASAP7 fakeram and fakeregfile
        macros are assumed (active-high enables, write mask 1 writes, output

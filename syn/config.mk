@@ -10,9 +10,9 @@ DBS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # -----------------------------------------------------------------------------
 # DESIGN_NAME selects the whole engine or a single unit, and DBS_FILE_LIST is
 # the command file it is read from (relative to the repository or absolute).
-export PLATFORM           = asap7
-export DESIGN_NAME       ?= dbs_top
-export DBS_FILE_LIST     ?= rtl/dbs_top_asap7.f
+export PLATFORM             = asap7
+export DESIGN_NAME         ?= dbs_top
+export DBS_FILE_LIST       ?= rtl/dbs_top_asap7.f
 
 # Nested "-f" lines are followed and other options are skipped, as in the
 # simulators' own reading of the file.
@@ -38,18 +38,18 @@ ifeq ($(strip $(DBS_SOURCES)),)
   $(error config.mk: $(DBS_FILE_LIST) lists no source file)
 endif
 
-export VERILOG_FILES      = $(foreach file,$(DBS_SOURCES),$(if $(filter /%,$(file)),$(file),$(DBS_ROOT)/$(file)))
-export VERILOG_DEFINES    = -DDBS_ASAP7
-export SDC_FILE           = $(DBS_ROOT)/syn/constraint.sdc
+export VERILOG_FILES        = $(foreach file,$(DBS_SOURCES),$(if $(filter /%,$(file)),$(file),$(DBS_ROOT)/$(file)))
+export VERILOG_DEFINES      = -DDBS_ASAP7
+export SDC_FILE             = $(DBS_ROOT)/syn/constraint.sdc
 
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
 
 # Adders are left to ABC, which maps them against the slow corner.
-export ADDER_MAP_FILE     =
+export ADDER_MAP_FILE       =
 
 # -----------------------------------------------------------------------------
 # Macros
@@ -63,22 +63,22 @@ DBS_MACROS = \
   fakeram_512x8     fakeram_64x20     fakeram_64x22     fakeregfile_128x64 \
   fakeregfile_32x46 fakeregfile_64x64
 
-export ADDITIONAL_LEFS    = $(foreach macro,$(DBS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS    = $(foreach macro,$(DBS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export GDS_ALLOW_EMPTY    = fake.*
+export ADDITIONAL_LEFS      = $(foreach macro,$(DBS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS      = $(foreach macro,$(DBS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY      = fake.*
 
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
 # Synthesis maps against the slow corner, and layout checks both.
-export CORNER              = WC
-export CORNERS             = WC BC
-export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION   ?= 40
-export PLACE_DENSITY      ?= 0.55
-export MACRO_PLACE_HALO    = 2 2
+export CORE_UTILIZATION    ?= 40
+export PLACE_DENSITY       ?= 0.55
+export MACRO_PLACE_HALO     = 2 2
