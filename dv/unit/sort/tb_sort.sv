@@ -259,6 +259,39 @@ module tb_sort;
   end
 
   // ---------------------------------------------------------------------------
+  // Reads open at a stop
+  // ---------------------------------------------------------------------------
+  // A read still open eight cycles into a stop must be cancelled, not run to
+  // its last beat. Zero-length reads return no beat, so they never count.
+  localparam int STOP_GRACE = 8;
+
+  bit     [LANES-1:0] read_open;
+  longint             stop_cycles;
+  int                 uncancelled;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_open   = '0;
+      stop_cycles = 0;
+      uncancelled = 0;
+    end else begin
+      stop_cycles = stop ? stop_cycles + 1 : 0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (rd_req_valid[lane] && rd_req_ready[lane]) read_open[lane] = 1'b1;
+        if (rd_cancel[lane]) read_open[lane] = 1'b0;
+        if (rd_data_valid[lane] && rd_data_ready[lane] && rd_data[lane].last) begin
+          if (read_open[lane] && (stop_cycles > STOP_GRACE)) begin
+            $display("  lane %0d: read ran to its last beat %0d cycles into a stop", lane,
+                     stop_cycles);
+            uncancelled++;
+          end
+          read_open[lane] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Block runner
   // ---------------------------------------------------------------------------
   int    passed;
@@ -323,6 +356,13 @@ module tb_sort;
 
   // A block that overruns its time bound ends the run, because the engine
   // would not take another block.
+  task automatic watchdog(string what, longint limit);
+    $display("FAIL  watchdog: %s within %0d cycles", what, limit);
+    failed++;
+    $display("%s: %0d passed, %0d failed", run_name, passed, failed);
+    $finish;
+  endtask
+
   task automatic await_result(longint limit, output longint finish_time, output sort_res_t result);
     longint waited;
     waited = 0;
@@ -423,25 +463,42 @@ module tb_sort;
     longint    cycles;
     bit        ok;
 
+    longint    limit;
+    longint    waited;
+    int        uncancelled_before;
+
     void'(tb_sort_prepare(KIND_RANDOM, n, k, 77));
     setup_memory(n, k, 3);
+    limit = 4 * tb_sort_cycles(n, k) + 100000;
+    uncancelled_before = uncancelled;
     block_checked = 1'b1;
     issue_command(n, k, start_time);
-    while (round < stop_round) @(posedge clk);
+    waited = 0;
+    while (round < stop_round) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) watchdog($sformatf("round %0d not reached", stop_round), limit);
+    end
     repeat (delay) @(posedge clk);
     stop <= 1'b1;
-    await_result(4 * tb_sort_cycles(n, k) + 100000, finish_time, result);
+    await_result(limit, finish_time, result);
     stop <= 1'b0;
     block_checked = 1'b0;
     u_mem.bytes_written = 0;
     @(posedge clk);
-    ok = result.stopped && !idle;
-    while (!idle) @(posedge clk);
+    ok = result.stopped && !idle && (uncancelled == uncancelled_before);
+    waited = 0;
+    while (!idle) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) watchdog("engine not idle after a stop", limit);
+    end
     report(name, ok, $sformatf(
-           "stopped=%0d after %0d cycles in round %0d",
+           "stopped=%0d after %0d cycles in round %0d, %0d reads not cancelled",
            result.stopped,
            (finish_time - start_time) / 2,
-           round
+           round,
+           uncancelled - uncancelled_before
            ));
     run_block({name, " then clean block"}, KIND_TEXT, n, k, 5, 0, 1'b0, cycles);
   endtask
@@ -547,6 +604,17 @@ module tb_sort;
     run_timing(65536, 8);
   endtask
 
+  // Short blocks with their exact transform time and a stop with reads open,
+  // for runs that need a quick answer
+  task automatic group_quick();
+    longint cycles;
+    group_example();
+    run_block("quick n=40 k=1", KIND_RANDOM, 40, 1, 51, 3, 1'b1, cycles);
+    run_block("quick n=37 k=2", KIND_BINARY, 37, 2, 52, 9, 1'b1, cycles);
+    run_block("quick n=1000 k=4", KIND_TEXT, 1000, 4, 53, 13, 1'b1, cycles);
+    run_stop("quick stop in key former read", 16384, 2, 2, 20);
+  endtask
+
   task automatic group_perf();
     longint cycles;
     u_mem.stall_percent = 0;
@@ -614,6 +682,7 @@ module tb_sort;
       9: group_stop();
       10: group_timing();
       11: group_perf();
+      12: group_quick();
       default: report("group", 1'b0, "unknown group");
     endcase
 
