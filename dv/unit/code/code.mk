@@ -15,6 +15,8 @@ CODE_VFLAGS   := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -
                  -Wno-BLKSEQ -Wno-INITIALDLY -Wno-UNUSEDPARAM \
                  -Wno-WIDTHEXPAND -O2 -j $(JOBS) rtl/lint.vlt
 CODE_TESTS    := range_coder code_lane
+# Plusargs of the benches, for example +job=NAME to run one command of code_lane
+CODE_ARGS     ?=
 
 .PHONY: test-code lint-code
 
@@ -34,11 +36,11 @@ $(CODE_BUILD)/code_lane/Vtb_dbs_code_lane: $(CODE_RTL) dv/unit/code/tb_dbs_code_
 	  || (tail -40 $(CODE_BUILD)/code_lane.build.log; exit 1)
 
 # Each testbench ends with "<name>: N passed, N failed"; a missing line is a failure
-test-code: $(CODE_BUILD)/range_coder/Vtb_dbs_range_coder $(CODE_BUILD)/code_lane/Vtb_dbs_code_lane
+test-code: $(foreach t,$(CODE_TESTS),$(CODE_BUILD)/$(t)/Vtb_dbs_$(t))
 	@pass=0; fail=0; \
 	for t in $(CODE_TESTS); do \
 	  log=$(CODE_BUILD)/$$t.log; \
-	  $(CODE_BUILD)/$$t/Vtb_dbs_$$t >$$log 2>&1 || true; \
+	  $(CODE_BUILD)/$$t/Vtb_dbs_$$t $(CODE_ARGS) >$$log 2>&1 || true; \
 	  grep -E "^(pass|FAIL|ERROR|     )|%Error|Assertion failed" $$log || true; \
 	  line=$$(grep -E "^$$t: [0-9]+ passed, [0-9]+ failed$$" $$log | tail -1); \
 	  if [ -z "$$line" ] || grep -qE "%Error|Assertion failed" $$log; then \

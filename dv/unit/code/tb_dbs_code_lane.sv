@@ -41,6 +41,7 @@ module tb_dbs_code_lane;
 
   localparam int LATENCY = 200;
   localparam int READ_SLOTS = 2;
+  localparam int WRITE_HOLD = 20000;
   localparam int GEN_TEXT = 0;
   localparam int GEN_LOG = 1;
   localparam longint L_BASE = 64'h0000_1234_0000;
@@ -393,6 +394,18 @@ module tb_dbs_code_lane;
     return j;
   endfunction
 
+  // +job=NAME runs only the named command, or the align_sweep group
+  string only;
+  int    selected;
+
+  function automatic bit wanted(input string name);
+    if (only == "" || only == name) begin
+      selected++;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic run_job(input job_t j);
     longint    l_addr = L_BASE + j.l_offset;
     longint    out_addr = OUT_BASE + j.out_offset;
@@ -402,6 +415,9 @@ module tb_dbs_code_lane;
     bit        ok = 1;
     int        errors_before = errors;
     code_res_t result;
+
+    result_cycles = 0;
+    if (!j.quiet && !wanted(j.name)) return;
 
     // Memory and model
     mem.delete();
@@ -571,6 +587,7 @@ module tb_dbs_code_lane;
     int     worst;
     longint symbols;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("job=%s", only)) only = "";
     void'($urandom(seed));
 
     cmd_valid = 1'b0;
@@ -599,7 +616,7 @@ module tb_dbs_code_lane;
 
     // Every output alignment of short substreams, so that the last byte ends
     // beats and lines at every position
-    begin
+    if (wanted("align_sweep")) begin
       automatic int sweep_failed = failed;
       set_rates(100);
       for (int offset = 0; offset < 128; offset++) begin
@@ -649,6 +666,21 @@ module tb_dbs_code_lane;
     j.limit = tbc_lane_encode(0, 600, 0);
     run_job(j);
 
+    // Write stream held off until the packer's beat and line queues are full,
+    // so that bytes are offered while the packer is not ready
+    tbc_l_clear();
+    tbc_l_append_random(seed + 6, 3000, 256);
+    fork
+      begin
+        wr_cmd_rate  = 0;
+        wr_data_rate = 0;
+        repeat (WRITE_HOLD) @(posedge clk);
+        wr_cmd_rate  = 60;
+        wr_data_rate = 60;
+      end
+    join_none
+    run_job(job("write_held", 0, 3000, 0));
+
     // Stops early, mid-stream and late, each followed by a clean command
     j            = job("stop_at_start", 0, 4000, 0);
     j.stop_after = 0;
@@ -684,10 +716,16 @@ module tb_dbs_code_lane;
       if (result_cycles > worst) worst = result_cycles;
       symbols += block / 4;
     end
-    $display(
-        "     four lanes on text at order 4: %0.3f input bytes per cycle (%0d bytes, %0d cycles)",
-        real'(symbols) / worst, symbols, worst);
+    if (worst != 0) begin
+      $display(
+          "     four lanes on text at order 4: %0.3f input bytes per cycle (%0d bytes, %0d cycles)",
+          real'(symbols) / worst, symbols, worst);
+    end
 
+    if (selected == 0) begin
+      $display("FAIL no command named %s", only);
+      failed++;
+    end
     $display("code_lane: %0d passed, %0d failed", passed, failed);
     $finish;
   end
