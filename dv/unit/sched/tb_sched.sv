@@ -597,6 +597,7 @@ module tb_sched;
     TS_QUEUED,
     TS_SORT,
     TS_SORTED,
+    TS_ISSUE,
     TS_CODE,
     TS_HDR,
     TS_BLOCK,
@@ -665,6 +666,9 @@ module tb_sched;
           end
           trig_sorted_seen = sort_res_valid && sort_res_ready && u_sort.ctx == ctx;
         end
+        TS_ISSUE: begin
+          if (sort_res_valid && sort_res_ready && u_sort.ctx == ctx) fire(ctx, RD_SORT0);
+        end
         TS_CODE: begin
           if (lane_job_id[0] == trig_job.id) begin
             if (trig_wait > 0) trig_wait--;
@@ -701,6 +705,16 @@ module tb_sched;
   assign cmpl_hold  = (trig_state == TS_DUE) && !trig_fired && trig_job != null &&
                       cmpl_valid && cmpl.index == trig_job.hw.index;
   assign cmpl_ready = cmpl_ready_rand && !cmpl_hold;
+
+  // Stops seen by the lane command issue in its issue cycle, which only a
+  // stop within a few cycles of the sort result reaches
+  int unsigned issue_stops;
+
+  always @(posedge clk) begin
+    if (rst_n && u_sched.u_code.state_r.name() == "CS_ISSUE" && u_sched.u_code.i_stop) begin
+      issue_stops++;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Test helpers
@@ -1097,6 +1111,75 @@ module tb_sched;
       tb_error("the unit holding the job was not stopped");
     trig_state = TS_NONE;
     end_test(name);
+  endtask
+
+  function automatic void arm(input trig_state_e state, input tb_job job, input int wait_cycles);
+    trig_state       = state;
+    trig_abort       = 1'b1;
+    trig_job         = job;
+    trig_fired       = 1'b0;
+    quiet_fired      = 1'b0;
+    trig_wait        = wait_cycles;
+    trig_sorted_seen = 1'b0;
+  endfunction
+
+  // An abort that lands between the coding decision and the lane commands
+  // stops the block, and the code cycle count keeps the value of the last
+  // block coded without a stop. A block stopped while its lanes ran sits in
+  // between, so that the two counts differ.
+  task automatic test_abort_at_issue();
+    tb_job       jobs        [$];
+    tb_job       plain;
+    tb_job       cut;
+    tb_job       target;
+    int unsigned lane_before;
+    int unsigned issue_before;
+    int unsigned want_cycles;
+    begin_test("abort_at_issue");
+
+    plain               = make_job(900, 0, 2);
+    plain.code_delay_lo = 500;
+    plain.code_delay_hi = 500;
+    plain.build();
+    place(plain, 64'(plain.stream_len) + 5);
+    jobs.push_back(plain);
+    run_jobs(jobs, 40000);
+    want_cycles = want_code_cycles;
+
+    cut               = make_job(900, 0, 2);
+    cut.code_delay_lo = 400;
+    cut.code_delay_hi = 400;
+    cut.build();
+    place(cut, 64'(cut.stream_len) + 5);
+    cut.forced  = STATUS_ABORTED;
+    lane_before = lane_stops;
+    arm(TS_CODE, cut, 10);
+    jobs.delete();
+    jobs.push_back(cut);
+    run_jobs(jobs, 40000);
+    if (!trig_fired) tb_error("abort during coding never sent");
+    if (lane_stops == lane_before) tb_error("no lane was stopped");
+
+    target = make_job(900, 0, 2);
+    target.build();
+    place(target, 64'(target.stream_len) + 5);
+    target.forced = STATUS_ABORTED;
+    issue_before  = issue_stops;
+    arm(TS_ISSUE, target, 0);
+    jobs.delete();
+    jobs.push_back(target);
+    run_jobs(jobs, 40000);
+    trig_state = TS_NONE;
+    if (!trig_fired) tb_error("abort at the sort result never sent");
+    if (issue_stops == issue_before) tb_error("the abort missed the lane command issue");
+    if (code_cycles != want_cycles)
+      tb_error($sformatf("code cycles %0d after a block stopped at issue, expected %0d",
+                         code_cycles, want_cycles));
+
+    jobs.delete();
+    jobs.push_back(fitted_job(700, 0, 3));
+    run_jobs(jobs, 20000);
+    end_test("abort_at_issue");
   endtask
 
   task automatic test_halt_abort();
@@ -1500,6 +1583,7 @@ module tb_sched;
     if (want("mem_error_copy_read")) test_inject("mem_error_copy_read", TS_COPY, 1'b0);
     if (want("mem_error_block_write")) test_inject("mem_error_block_write", TS_BLOCK, 1'b0);
     if (want("mem_error_end")) test_inject("mem_error_end", TS_END, 1'b0);
+    if (want("abort_at_issue")) test_abort_at_issue();
     if (want("halt_abort")) test_halt_abort();
     reset_engine();
     if (want("random_abort_error")) test_random_abort();
