@@ -8,7 +8,8 @@
 Lines are drawn with shuf from a fixed random source, half from control logic
 and half from datapath logic, and each gets the first operator of a fixed list
 that applies to it. Rows already in the table are kept, and a later draw only
-adds rows.
+adds rows. A replacement for a row whose line is gone is drawn with --kind and
+a seed of its own, from the files of the same unit.
 """
 
 import argparse
@@ -18,7 +19,7 @@ from pathlib import Path
 
 UNIT_TESTS = {
     "mem": "test-mem",
-    "sort": "test-sort",
+    "sort": "test-sort SORT_GROUPS=12",
     "code": "test-code",
     "sched": "test-sched",
     "queue": "test-top-quick",
@@ -113,6 +114,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="duddon-bsc-mutants")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="draw every row from this class")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -126,20 +129,26 @@ def main():
     keyed = {f"{row[0]}:{row[1]}": row for row in rows}
     control = [key for key, row in keyed.items() if row[2] == "control"]
     data = [key for key, row in keyed.items() if row[2] == "data"]
-    picked = shuf(control, args.count // 2, args.seed + "-control")
-    picked += shuf(data, args.count - args.count // 2, args.seed + "-data")
+    if args.kind == "control":
+        picked = shuf(control, args.count, args.seed + "-control")
+    elif args.kind == "data":
+        picked = shuf(data, args.count, args.seed + "-data")
+    else:
+        picked = shuf(control, args.count // 2, args.seed + "-control")
+        picked += shuf(data, args.count - args.count // 2, args.seed + "-data")
 
     if not existing:
         existing = ["# Deliberate test bugs. Each row is a one-line fault that dv/mutants/run.sh "
                     "applies to a copy of the tree, never to the product.",
-                    "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest"]
-    next_id = sum(1 for line in existing if line.startswith("M")) + 1
+                    "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\tdisposition"]
+    next_id = max([int(line.split("\t")[0][1:]) for line in existing
+                   if re.match(r"M[0-9]+\t", line)] + [0]) + 1
     for key in picked:
         path, number, kind, name, old, new = keyed[key]
         unit = unit_of(Path(path))
         existing.append("\t".join([
             f"M{next_id:02d}", unit, path, str(number), kind, name, old, new,
-            test_of(unit, Path(path))]))
+            test_of(unit, Path(path)), "-"]))
         next_id += 1
     table.write_text("\n".join(existing) + "\n")
 

@@ -3,87 +3,218 @@
 # run.sh
 # Applies each mutant to a copy and runs its test
 # =============================================================================
-# Usage: dv/mutants/run.sh [unit ...]   (no unit: every row of the table)
-# Each row is a deliberate test bug. It is applied to a copy of the tracked
-# tree under build/mutants, never to the product. A row is killed when its test
-# reports a failure, an assertion or the cycle watchdog. A build error or a
-# wall-clock time-out is not a kill, and a row that does not build leaves the
-# table.
+# Usage: dv/mutants/run.sh [unit or id ...]   (none: every row of the table)
+#
+# Each row of dv/mutants/mutants.tsv is a deliberate test bug. It is applied to
+# a copy of the tracked tree under build/mutants, never to the product, and the
+# row's test command runs in that copy. A row whose disposition is "equivalent"
+# gets an eqy proof against the product instead of a test.
+#
+# Row results:
+#   killed       the test failed on a check, an assertion or the cycle watchdog
+#   survived     the test passed
+#   waived       the test passed and the row carries a written waiver
+#   proved       eqy proved the mutant equivalent to the product
+#   unproved     eqy ended without a proof
+#   timeout      the wall-clock limit ended the test, which is no kill
+#   build-error  the copy did not build
+#   no-result    the test ended without a failure or a result line
+#   line-gone    no line of the file holds the row's old text
+# The run fails unless every row is killed, waived or proved.
 set -uo pipefail
 
 table=dv/mutants/mutants.tsv
 root=build/mutants
 limit=${MUTANT_TIMEOUT:-1200}
-jobs=${MUTANT_JOBS:-4}
-units=" $* "
+build_jobs=${MUTANT_BUILD_JOBS:-1}
+jobs=${MUTANT_JOBS:-$(($(nproc) / build_jobs))}
+[ "$jobs" -ge 1 ] || jobs=1
+waiver_limit=2
+selection=" $* "
+
+# -----------------------------------------------------------------------------
+# Tools and settings
+# -----------------------------------------------------------------------------
+for tool in git python3 make verilator timeout; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "mutants: required tool $tool is missing" >&2
+    exit 1
+  fi
+done
+if grep -qP '\tequivalent$' "$table" && ! command -v eqy >/dev/null; then
+  echo "mutants: the table has equivalence rows and eqy is missing" >&2
+  exit 1
+fi
+
+MUTANT_VERILATOR=$(command -v verilator)
+export MUTANT_VERILATOR
+export MUTANT_BUILD_JOBS=$build_jobs
+export MUTANT_CXX_OPT=${MUTANT_CXX_OPT:--O1}
+export PATH="$PWD/dv/mutants/bin:$PATH"
+export TMPDIR=/tmp
+product=$PWD
+
 mkdir -p "$root"
+rm -f "$root"/*.result
+rows=$(python3 dv/mutants/mutate.py rows --table "$table") || exit 1
+
+# -----------------------------------------------------------------------------
+# Equivalence proof of one mutated file
+# -----------------------------------------------------------------------------
+# Every RTL file is read on both sides and the modules below the mutated one
+# are black boxes, so eqy partitions only the mutated module.
+prove() {
+  local copy=$1 file=$2
+  local top sources gold="" gate="" name
+  top=$(basename "$file" .sv)
+  sources=$(grep -vE '^[[:space:]]*(//|$)' rtl/dbs_top.f)
+  for name in $sources; do
+    gold+=" $product/$name"
+    gate+=" $product/$copy/$name"
+  done
+  cat >"$copy/mutant.eqy" <<EOF
+[gold]
+read_slang --best-effort-hierarchy --top $top$gold
+hierarchy -top $top
+blackbox A:top %n
+prep -top $top
+
+[gate]
+read_slang --best-effort-hierarchy --top $top$gate
+hierarchy -top $top
+blackbox A:top %n
+prep -top $top
+
+[strategy sat]
+use sat
+depth 5
+EOF
+  (cd "$copy" && timeout "$limit" eqy -f -j "$build_jobs" mutant.eqy)
+}
+
+# -----------------------------------------------------------------------------
+# Test result of one mutant
+# -----------------------------------------------------------------------------
+# Build errors are told apart by the messages of Verilator's front end, the C++
+# compiler and make, none of which a simulation prints.
+classify() {
+  local log=$1 status=$2
+  if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+    echo timeout
+  elif grep -qE "%Error: Exiting due to|: error:|No rule to make target|%Error: Cannot find" "$log"; then
+    echo build-error
+  elif [ "$status" -eq 0 ]; then
+    echo survived
+  elif grep -qE "Assertion failed|watchdog|^(FAIL|  FAIL)|[^0-9][1-9][0-9]* failed|ERROR" "$log"; then
+    echo killed
+  else
+    echo no-result
+  fi
+}
 
 # -----------------------------------------------------------------------------
 # One mutant
 # -----------------------------------------------------------------------------
 run_one() {
-  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local copy="$root/$id" result status log
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 disposition=$7
+  local copy="$root/$id" log="$root/$id.log" timing="$root/$id.time"
+  local used result status start wall cpu
 
-  rm -rf "$copy"
+  start=$(date +%s)
+  rm -rf "$copy" "$timing"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 cp --parents -t "$copy"
+  used=$(python3 dv/mutants/mutate.py apply "$copy" "$file" "$line" "$old" "$new")
 
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'EOF'; then
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if old not in lines[number - 1]:
-    sys.exit(1)
-lines[number - 1] = lines[number - 1].replace(old, new, 1)
-open(path, "w").write("\n".join(lines))
-EOF
-    result="line-gone"
-  else
-    log="$copy/test.log"
-    # shellcheck disable=SC2086
-    timeout "$limit" make -C "$copy" $test >"$log" 2>&1
-    status=$?
-    if grep -qE "%Error: Exiting due to|: error:|No rule to make target" "$log"; then
-      result="build-error"
-    elif grep -qE "Assertion failed|watchdog|[1-9][0-9]* failed|^FAIL " "$log"; then
-      result="killed"
-    elif [ "$status" -eq 124 ]; then
-      result="timeout"
-    elif [ "$status" -ne 0 ] && ! grep -qE "[0-9]+ passed, [0-9]+ failed|^PASS " "$log"; then
-      result="build-error"
-    elif [ "$status" -ne 0 ]; then
-      result="killed"
+  if [ "${used:-0}" -eq 0 ]; then
+    echo "no line of $file holds: $old" >"$log"
+    result=line-gone
+  elif [ "$disposition" = equivalent ]; then
+    { TIMEFORMAT='%U %S'; time prove "$copy" "$file" >"$log" 2>&1; } 2>"$timing"
+    if grep -q "DONE (PASS" "$log"; then
+      result=proved
     else
-      result="survived"
+      result=unproved
     fi
-    rm -rf "$copy/build"
+  else
+    # shellcheck disable=SC2086
+    {
+      TIMEFORMAT='%U %S'
+      time {
+        timeout "$limit" make -C "$copy" $test >"$log" 2>&1
+        echo $? >"$root/$id.status"
+      }
+    } 2>"$timing"
+    status=$(cat "$root/$id.status")
+    result=$(classify "$log" "$status")
+    if [ "$result" = survived ] && [ "${disposition%%:*}" = waived ]; then
+      result=waived
+    fi
   fi
-  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$result" >"$root/$id.result"
-  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$result"
+
+  wall=$(($(date +%s) - start))
+  cpu=$(awk '{printf "%.0f", $1 + $2}' "$timing" 2>/dev/null)
+  rm -rf "$copy/build"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$used" "$result" "$wall" "${cpu:-0}" "$test" \
+    >"$root/$id.result"
+  printf '%-4s %-12s line %-5s %5s s wall %5s s CPU  %s\n' "$id" "$result" "$used" "$wall" \
+    "${cpu:-0}" "$test"
 }
 
 # -----------------------------------------------------------------------------
 # All selected rows, a few at a time
 # -----------------------------------------------------------------------------
-rm -f "$root"/*.result
-while IFS=$'\t' read -r id unit file line kind operator old new test; do
-  case "$id" in id | "#"* | "") continue ;; esac
-  if [ "$units" != "  " ] && [[ "$units" != *" $unit "* ]]; then
+campaign_start=$(date +%s)
+selected=0
+waivers=0
+while IFS=$'\t' read -r id unit file line kind operator old new test disposition; do
+  if [ "$selection" != "  " ] && [[ "$selection" != *" $unit "* ]] &&
+    [[ "$selection" != *" $id "* ]]; then
     continue
   fi
+  selected=$((selected + 1))
+  case "$disposition" in
+    waived:*) waivers=$((waivers + 1)) ;;
+    - | equivalent) ;;
+    *)
+      echo "mutants: $id has an unknown disposition: $disposition" >&2
+      exit 1
+      ;;
+  esac
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
-  run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" &
-done <"$table"
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" "$disposition" &
+done <<<"$rows"
 wait
 
-killed=$(cat "$root"/*.result 2>/dev/null | grep -c $'\tkilled$')
-survived=$(cat "$root"/*.result 2>/dev/null | grep -c $'\tsurvived$')
-other=$(cat "$root"/*.result 2>/dev/null | grep -vcE $'\t(killed|survived)$')
-echo "mutants: $killed killed, $survived survived, $other not run (build error, time-out or line gone)"
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+results=$(cat "$root"/*.result 2>/dev/null)
+count() { grep -cP "^\S+\t\S+\t$1\t" <<<"$results"; }
+done_rows=$(grep -c . <<<"$results")
+wall=$(($(date +%s) - campaign_start))
+cpu=$(awk -F'\t' '{sum += $5} END {print sum + 0}' <<<"$results")
 
-# Survivors and rows that did not run are listed in doc/known_issues.rst. The
-# run fails only when no row could be run at all.
-[ "$((killed + survived))" -gt 0 ]
+echo "mutants: $(count killed) killed, $(count proved) proved, $(count waived) waived," \
+  "$(count survived) survived, $(count timeout) timed out, $(count build-error) build errors," \
+  "$(count no-result) without result, $(count unproved) unproved, $(count line-gone) lines gone"
+printf 'mutants: %d rows in %d s wall, %d s CPU (%.1f CPU-minutes), %d at once\n' \
+  "$done_rows" "$wall" "$cpu" "$(awk "BEGIN {print $cpu / 60}")" "$jobs"
+
+failing=$(awk -F'\t' '$3 !~ /^(killed|proved|waived)$/ {print $1 " " $3}' <<<"$results")
+fail=0
+if [ "$done_rows" -ne "$selected" ] || [ "$selected" -eq 0 ]; then
+  echo "mutants: $selected rows selected, $done_rows results"
+  fail=1
+fi
+if [ "$waivers" -gt "$waiver_limit" ]; then
+  echo "mutants: $waivers waivers, at most $waiver_limit allowed"
+  fail=1
+fi
+if [ -n "$failing" ]; then
+  echo "mutants: failing rows:" $failing
+  fail=1
+fi
+exit "$fail"
