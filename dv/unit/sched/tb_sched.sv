@@ -1583,7 +1583,6 @@ module tb_sched;
     if (want("mem_error_copy_read")) test_inject("mem_error_copy_read", TS_COPY, 1'b0);
     if (want("mem_error_block_write")) test_inject("mem_error_block_write", TS_BLOCK, 1'b0);
     if (want("mem_error_end")) test_inject("mem_error_end", TS_END, 1'b0);
-    if (want("abort_at_issue")) test_abort_at_issue();
     if (want("halt_abort")) test_halt_abort();
     reset_engine();
     if (want("random_abort_error")) test_random_abort();
@@ -1594,6 +1593,7 @@ module tb_sched;
     if (want("large_blocks")) test_large_blocks();
     if (want("no_backpressure")) test_no_backpressure();
     if (want("completion_stall")) test_cmpl_stall();
+    if (want("abort_at_issue")) test_abort_at_issue();
 
     if (want("writer_headers")) test_writer_headers();
     if (want("writer_blocks")) test_writer_blocks();
