@@ -50,12 +50,17 @@ MUTANT_VERILATOR=$(command -v verilator)
 export MUTANT_VERILATOR
 export MUTANT_BUILD_JOBS=$build_jobs
 export MUTANT_CXX_OPT=${MUTANT_CXX_OPT:--O1}
+MUTANT_VERILATOR_ROOT=$(verilator --getenv VERILATOR_ROOT)
+MUTANT_TOOL_ID="$(verilator --version) $MUTANT_VERILATOR_ROOT $(g++ --version | head -n 1)"
+export MUTANT_VERILATOR_ROOT MUTANT_TOOL_ID
+export MUTANT_OBJCACHE="$PWD/dv/mutants/objcache.sh"
+export MUTANT_OBJCACHE_DIR="$PWD/$root/objcache"
 export PATH="$PWD/dv/mutants/bin:$PATH"
 export TMPDIR=/tmp
 product=$PWD
 
 mkdir -p "$root"
-rm -f "$root"/*.result
+rm -rf "$root"/*.result "$MUTANT_OBJCACHE_DIR"
 rows=$(python3 dv/mutants/mutate.py rows --table "$table") || exit 1
 
 # -----------------------------------------------------------------------------
@@ -159,14 +164,22 @@ run_one() {
     >"$root/$id.result"
   printf '%-4s %-12s line %-5s %5s s wall %5s s CPU  %s\n' "$id" "$result" "$used" "$wall" \
     "${cpu:-0}" "$test"
+  if [ "$used" -ne 0 ] && [ "$used" -ne "$line" ]; then
+    echo "$id: the line moved from $line to $used, see dv/mutants/mutate.py relocate"
+  fi
 }
 
 # -----------------------------------------------------------------------------
 # All selected rows, a few at a time
 # -----------------------------------------------------------------------------
+# The first row of each testbench build runs ahead of the others, so that the
+# rows after it find the objects they share in the cache.
 campaign_start=$(date +%s)
 selected=0
 waivers=0
+first=""
+rest=""
+declare -A builds
 while IFS=$'\t' read -r id unit file line kind operator old new test disposition; do
   if [ "$selection" != "  " ] && [[ "$selection" != *" $unit "* ]] &&
     [[ "$selection" != *" $id "* ]]; then
@@ -181,12 +194,26 @@ while IFS=$'\t' read -r id unit file line kind operator old new test disposition
       exit 1
       ;;
   esac
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
-  done
-  run_one "$id" "$file" "$line" "$old" "$new" "$test" "$disposition" &
+  build=$(sed -E 's/ [A-Z_]+_ARGS=[^ ]*//g' <<<"$test")
+  [ "$disposition" = equivalent ] && build="eqy $id"
+  if [ -z "${builds[$build]:-}" ]; then
+    builds[$build]=1
+    first+="$id"$'\t'"$unit"$'\t'"$file"$'\t'"$line"$'\t'"$kind"$'\t'"$operator"$'\t'"$old"$'\t'"$new"$'\t'"$test"$'\t'"$disposition"$'\n'
+  else
+    rest+="$id"$'\t'"$unit"$'\t'"$file"$'\t'"$line"$'\t'"$kind"$'\t'"$operator"$'\t'"$old"$'\t'"$new"$'\t'"$test"$'\t'"$disposition"$'\n'
+  fi
 done <<<"$rows"
-wait
+
+for phase in "$first" "$rest"; do
+  while IFS=$'\t' read -r id unit file line kind operator old new test disposition; do
+    [ -n "$id" ] || continue
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    run_one "$id" "$file" "$line" "$old" "$new" "$test" "$disposition" &
+  done <<<"$phase"
+  wait
+done
 
 # -----------------------------------------------------------------------------
 # Summary

@@ -1,0 +1,83 @@
+#!/usr/bin/env bash
+# =============================================================================
+# objcache.sh
+# Object cache shared by the mutant builds
+# =============================================================================
+# Called by the Verilator makefile as OBJCACHE, in front of the compiler. The
+# key is the compiler arguments, the preprocessed source and the tool versions,
+# so an object is reused only where the compiler would get the same input.
+# Rows of one unit differ in a few functions, so most of their objects and the
+# whole Verilator runtime are compiled once per campaign.
+set -euo pipefail
+
+cache=${MUTANT_OBJCACHE_DIR:-}
+[ -n "$cache" ] || exec "$@"
+
+# Output, source and the arguments that do not change the object
+out=""
+src=""
+kept=()
+skip=0
+for arg in "${@:2}"; do
+  if [ "$skip" -eq 1 ]; then
+    skip=0
+    continue
+  fi
+  case "$arg" in
+    -o)
+      skip=1
+      out=next
+      continue
+      ;;
+    -MF | -MT | -MQ)
+      skip=1
+      continue
+      ;;
+    -c | -MMD | -MD | -MP) continue ;;
+    *.cpp | *.h) src=$arg ;;
+  esac
+  kept+=("$arg")
+done
+
+# A precompiled header has no text under its own name, so the text of the
+# header it was built from is read in its place
+text_args=()
+for arg in "${kept[@]}"; do
+  case "$arg" in
+    *.h.fast | *.h.slow) text_args+=("${arg%.*}") ;;
+    *) text_args+=("$arg") ;;
+  esac
+done
+prev=""
+for arg in "$@"; do
+  [ "$prev" = "-o" ] && out=$arg
+  prev=$arg
+done
+if [ -z "$src" ]; then
+  exec "$@"
+fi
+if [ -z "$out" ] || [ "$out" = next ]; then
+  out=$(basename "${src%.cpp}").o
+fi
+
+# Key from the text the compiler proper would see
+text=$(mktemp)
+trap 'rm -f "$text"' EXIT
+if ! "$1" "${text_args[@]}" -E -P >"$text" 2>/dev/null; then
+  "$@"
+  exit
+fi
+key=$({
+  printf '%s\n' "$1" "${kept[@]}" "${MUTANT_TOOL_ID:-}"
+  cat "$text"
+} | sha256sum | cut -c1-40)
+
+if [ -f "$cache/$key" ]; then
+  cp "$cache/$key" "$out"
+  exit 0
+fi
+
+"$@"
+mkdir -p "$cache"
+cp "$out" "$cache/$key.$$"
+mv "$cache/$key.$$" "$cache/$key"
