@@ -67,8 +67,14 @@ if ! "$1" "${text_args[@]}" -E -P >"$text" 2>/dev/null; then
   "$@"
   exit
 fi
+# The path of the row's copy can appear in include options, so it is left
+# out of the key
+copy=${MUTANT_COPY_ROOT:-/nonexistent}
 key=$({
-  printf '%s\n' "$1" "${kept[@]}" "${MUTANT_TOOL_ID:-}"
+  for arg in "$1" "${kept[@]}"; do
+    printf '%s\n' "${arg//"$copy"/@copy}"
+  done
+  printf '%s\n' "${MUTANT_TOOL_ID:-}"
   cat "$text"
 } | sha256sum | cut -c1-40)
 

@@ -146,7 +146,7 @@ run_one() {
     {
       TIMEFORMAT='%U %S'
       time {
-        timeout "$limit" make -C "$copy" $test >"$log" 2>&1
+        MUTANT_COPY_ROOT="$product/$copy" timeout "$limit" make -C "$copy" $test >"$log" 2>&1
         echo $? >"$root/$id.status"
       }
     } 2>"$timing"
