@@ -28,7 +28,8 @@ help:
 	@echo "make test      unit and top-level tests"
 	@echo "make ratio     compressed size against bz2 level 9"
 	@echo "make synth     ASAP7 synthesis and timing (outside CI)"
-	@echo "make pnr       ASAP7 layout, unit by unit (outside CI)"
+	@echo "make pnr       ASAP7 layout, unit by unit, and its report (outside CI)"
+	@echo "make pnr-report  table of the laid-out units, fails on any open check"
 	@echo "make mutants   mutant campaign"
 
 # -----------------------------------------------------------------------------

@@ -67,14 +67,36 @@ synth:
 # -----------------------------------------------------------------------------
 # Place and route
 # -----------------------------------------------------------------------------
-# This target runs outside CI. A design above 40,000 cells must be run unit by
-# unit (SYNTH_TOP=<unit>) or at reduced size, because 60,000 cells take about
-# 18 GB in layout. Timing at both corners is in the flow's own reports.
+# This target runs outside CI. The top is far above 40,000 cells, so each unit
+# is laid out on its own from the same configuration and SDC, one after the
+# other, because a large unit takes many GB. A unit whose flow fails leaves
+# its reports missing, and the report script then fails on it.
+PNR_UNITS    ?= dbs_csr dbs_job_queue dbs_mem_master dbs_key_former dbs_scatter_lane \
+                dbs_sort_ctrl dbs_sort_histogram dbs_code_lane dbs_block_sched dbs_stream_writer
+PNR_CORES    ?= 4
+PNR_DIR      := $(BUILD)/pnr
+
+pnr_make = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) \
+  DESIGN_NAME=$(1) \
+  DBS_FILE_LIST=$(SYNTH_F) \
+  WORK_HOME=$(abspath $(PNR_DIR)/$(1)) \
+  NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr-report
+
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the OpenROAD flow" >&2; exit 1; }
-	@mkdir -p $(SYN_DIR)
-	@echo "pnr: $(SYNTH_TOP), log in $(SYN_DIR)/pnr.log"
-	@$(ORFS_MAKE) route > $(SYN_DIR)/pnr.log 2>&1 || { \
-	  tail -n 30 $(SYN_DIR)/pnr.log; \
-	  echo "pnr: the flow failed on $(SYNTH_TOP)" >&2; exit 1; }
-	@echo "pnr: routed, reports in $(SYN_DIR)/reports/asap7/$(SYNTH_TOP)/base"
+	@for unit in $(PNR_UNITS); do \
+	  mkdir -p $(PNR_DIR)/$$unit; \
+	  echo "pnr: $$unit, log in $(PNR_DIR)/$$unit/flow.log"; \
+	  $(call pnr_make,$$unit) finish > $(PNR_DIR)/$$unit/flow.log 2>&1 && \
+	  $(call pnr_make,$$unit) run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) \
+	    DBS_CORNER_REPORT=$(abspath $(PNR_DIR))/$$unit/reports/asap7/$$unit/base/corners.txt \
+	    >> $(PNR_DIR)/$$unit/flow.log 2>&1 || \
+	  echo "pnr: the flow failed on $$unit" >&2; \
+	done
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
