@@ -11,6 +11,7 @@ rtl/common/dbs_crc32c_table.sv
 rtl/common/dbs_fifo.sv
 rtl/common/dbs_ram_1r1w.sv
 rtl/common/dbs_ram_1rw.sv
+rtl/common/dbs_read_requester.sv
 rtl/common/dbs_rr_arb.sv
 rtl/common/dbs_skid.sv
 rtl/code/dbs_code_lane.sv

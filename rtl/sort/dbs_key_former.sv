@@ -65,6 +65,7 @@ module dbs_key_former
   localparam int WRAP_W = 4;
 
   logic               start;
+  logic               beat_valid_r;
   logic               rec_mode_r;
   logic               active_r;
   logic [ORDER_W-1:0] order_r;
@@ -93,64 +94,51 @@ module dbs_key_former
     wrap_len_cfg_r <= WRAP_W'(window_len_r - mem_len_r);
   end
 
-  // ---------------------------------------------------------------------------
-  // Request and cancel
-  // ---------------------------------------------------------------------------
-  logic    req_valid_r;
-  rd_req_t req_r;
-  logic    open_r;
-  logic    cancel_r;
-  logic    stopping_r;
-  logic    load;
-  logic    beat_done;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-      open_r      <= 1'b0;
-      cancel_r    <= 1'b0;
-      stopping_r  <= 1'b0;
-    end else begin
-      cancel_r <= 1'b0;
-      if (start) stopping_r <= 1'b0;
-      if (start && (i_quarter_count != '0)) begin
-        req_valid_r <= 1'b1;
-      end else if (req_valid_r && i_rd_req_ready) begin
-        req_valid_r <= 1'b0;
-        open_r      <= 1'b1;
-      end
-      if (load && i_rd_data.last) open_r <= 1'b0;
-      if (i_stop) stopping_r <= 1'b1;
-
-      // A request is held until it is taken and then cancelled, because a
-      // valid request can't be withdrawn.
-      if ((i_stop || stopping_r) && open_r && !req_valid_r && !(load && i_rd_data.last)) begin
-        cancel_r <= 1'b1;
-        open_r   <= 1'b0;
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (start) begin
-      req_r.addr <= i_src + ADDR_W'(i_quarter_first);
-      req_r.len  <= LEN_W'(mem_len_r);
-      req_r.job  <= i_job;
       order_r    <= i_order;
       count_r    <= i_quarter_count;
       wrap_len_r <= wrap_len_cfg_r;
     end
   end
 
-  assign o_rd_req_valid = req_valid_r;
-  assign o_rd_req       = req_r;
-  assign o_rd_cancel    = cancel_r;
-  assign o_quiet        = !req_valid_r && !open_r && !cancel_r && !i_rd_busy;
+  // ---------------------------------------------------------------------------
+  // Read request
+  // ---------------------------------------------------------------------------
+  rd_req_t req;
+  logic    stopping;
+  logic    beat_done;
+  logic    beat_ready;
+  logic    load;
+
+  assign req.addr = i_src + ADDR_W'(i_quarter_first);
+  assign req.len  = LEN_W'(mem_len_r);
+  assign req.job  = i_job;
+
+  dbs_read_requester u_requester (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (start),
+      .i_empty        (i_quarter_count == '0),
+      .i_req          (req),
+      .i_stop         (i_stop),
+      .i_beat_ready   (beat_ready),
+      .o_beat_load    (load),
+      .o_stopping     (stopping),
+      .o_quiet        (o_quiet),
+      .o_rd_req_valid (o_rd_req_valid),
+      .i_rd_req_ready (i_rd_req_ready),
+      .o_rd_req       (o_rd_req),
+      .i_rd_data_valid(i_rd_data_valid),
+      .o_rd_data_ready(o_rd_data_ready),
+      .i_rd_data_last (i_rd_data.last),
+      .o_rd_cancel    (o_rd_cancel),
+      .i_rd_busy      (i_rd_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Beat register
   // ---------------------------------------------------------------------------
-  logic                   beat_valid_r;
   logic [     DATA_W-1:0] beat_data_r;
   logic [     STRB_W-1:0] beat_keep_r;
   logic                   beat_last_r;
@@ -177,19 +165,16 @@ module dbs_key_former
   logic grp_valid_r;
 
   assign group_free = !grp_valid_r || group_take;
-  assign emit_mem = active_r && !stopping_r && group_free && beat_valid_r;
-  assign emit_wrap  = active_r && !stopping_r && group_free && !beat_valid_r && mem_done_r &&
+  assign emit_mem = active_r && !stopping && group_free && beat_valid_r;
+  assign emit_wrap  = active_r && !stopping && group_free && !beat_valid_r && mem_done_r &&
       (wrap_pos_r < wrap_len_r) && i_head_valid;
   assign beat_done = emit_mem && (group_r == group_end_r);
-  assign load = i_rd_data_valid && o_rd_data_ready;
-
-  // Data still arriving after a stop is taken and dropped.
-  assign o_rd_data_ready = (open_r && (!beat_valid_r || beat_done)) || stopping_r;
+  assign beat_ready = !beat_valid_r || beat_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_valid_r <= 1'b0;
-    end else if (stopping_r || i_stop) begin
+    end else if (stopping || i_stop) begin
       beat_valid_r <= 1'b0;
     end else if (load) begin
       beat_valid_r <= 1'b1;
@@ -244,7 +229,7 @@ module dbs_key_former
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       grp_valid_r <= 1'b0;
-    end else if (stopping_r || i_stop) begin
+    end else if (stopping || i_stop) begin
       grp_valid_r <= 1'b0;
     end else if (emit_mem || emit_wrap) begin
       grp_valid_r <= 1'b1;
@@ -284,7 +269,7 @@ module dbs_key_former
         active_r   <= (i_quarter_count != '0);
         rec_mode_r <= i_rec_start;
         mem_done_r <= 1'b0;
-      end else if (stopping_r || i_stop) begin
+      end else if (stopping || i_stop) begin
         active_r <= 1'b0;
       end else begin
         if (beat_done && beat_last_r) mem_done_r <= 1'b1;
@@ -330,7 +315,7 @@ module dbs_key_former
     if (!i_rst_n) begin
       pre_valid_r <= 1'b0;
     end else begin
-      pre_valid_r <= grp_valid_r && !rec_mode_r && !stopping_r && !i_stop;
+      pre_valid_r <= grp_valid_r && !rec_mode_r && !stopping && !i_stop;
     end
   end
 
@@ -433,7 +418,7 @@ module dbs_key_former
   logic                            rec_advance;
   logic [    SYM_W-1:0]            rec_byte;
 
-  assign rec_advance = rec_mode_r && grp_valid_r && !stopping_r && (!rec_valid_r || i_rec_ready);
+  assign rec_advance = rec_mode_r && grp_valid_r && !stopping && (!rec_valid_r || i_rec_ready);
   assign rec_byte = grp_data_r[byte_index_r*SYM_W+:SYM_W];
   assign group_take  = rec_mode_r ? (rec_advance && (3'(byte_index_r) == grp_count_r - 3'd1)) :
       grp_valid_r;
@@ -442,7 +427,7 @@ module dbs_key_former
     if (!i_rst_n) begin
       rec_valid_r  <= 1'b0;
       byte_index_r <= '0;
-    end else if (start || stopping_r || i_stop) begin
+    end else if (start || stopping || i_stop) begin
       rec_valid_r  <= 1'b0;
       byte_index_r <= '0;
     end else if (rec_advance) begin
@@ -493,25 +478,16 @@ module dbs_key_former
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rd_req_valid && !i_rd_req_ready) |=> (o_rd_req_valid && $stable(
-      o_rd_req
-  )));
-
   a_rec_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rec_valid && !i_rec_ready && !i_stop && !stopping_r) |=>
+      (o_rec_valid && !i_rec_ready && !i_stop && !stopping) |=>
       (o_rec_valid && $stable(
       o_rec
   ) || i_stop));
 
-  a_no_start_while_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> (!open_r && !req_valid_r));
-
   a_keep_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (load && !stopping_r) |-> (i_rd_data.keep != '0));
+      (load && !stopping) |-> (i_rd_data.keep != '0));
 
   a_wrap_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -42,11 +42,8 @@ module dbs_record_reader
 
   localparam int OFFSET_W = BEAT_SHIFT;
 
-  logic                   req_valid_r;
-  rd_req_t                req_r;
-  logic                   open_r;
-  logic                   cancel_r;
-  logic                   stopping_r;
+  rd_req_t                req;
+  logic                   stopping;
 
   logic                   beat_valid_r;
   logic    [  DATA_W-1:0] beat_data_r;
@@ -62,6 +59,7 @@ module dbs_record_reader
 
   logic                   advance;
   logic                   beat_done;
+  logic                   beat_ready;
   logic                   load;
   logic    [OFFSET_W-1:0] keep_first;
   logic    [OFFSET_W-1:0] keep_last;
@@ -72,50 +70,41 @@ module dbs_record_reader
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
-  // Request and cancel
+  // Read request
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-      open_r      <= 1'b0;
-      cancel_r    <= 1'b0;
-      stopping_r  <= 1'b0;
-    end else begin
-      cancel_r <= 1'b0;
-      if (i_start) stopping_r <= 1'b0;
-      if (i_start && (i_len != '0)) begin
-        req_valid_r <= 1'b1;
-      end else if (req_valid_r && i_rd_req_ready) begin
-        req_valid_r <= 1'b0;
-        open_r      <= 1'b1;
-      end
-      if (load && i_rd_data.last) open_r <= 1'b0;
-      if (i_stop) stopping_r <= 1'b1;
+  assign req.addr = i_addr;
+  assign req.len  = i_len;
+  assign req.job  = i_job;
 
-      // A request is held until it is taken and then cancelled, because a
-      // valid request can't be withdrawn.
-      if ((i_stop || stopping_r) && open_r && !req_valid_r && !(load && i_rd_data.last)) begin
-        cancel_r <= 1'b1;
-        open_r   <= 1'b0;
-      end
-    end
-  end
+  dbs_read_requester u_requester (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (i_start),
+      .i_empty        (i_len == '0),
+      .i_req          (req),
+      .i_stop         (i_stop),
+      .i_beat_ready   (beat_ready),
+      .o_beat_load    (load),
+      .o_stopping     (stopping),
+      .o_quiet        (o_quiet),
+      .o_rd_req_valid (o_rd_req_valid),
+      .i_rd_req_ready (i_rd_req_ready),
+      .o_rd_req       (o_rd_req),
+      .i_rd_data_valid(i_rd_data_valid),
+      .o_rd_data_ready(o_rd_data_ready),
+      .i_rd_data_last (i_rd_data.last),
+      .o_rd_cancel    (o_rd_cancel),
+      .i_rd_busy      (i_rd_busy)
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      req_r.addr <= i_addr;
-      req_r.len  <= i_len;
-      req_r.job  <= i_job;
       log_size_r <= i_log_size;
       slot_r     <= i_first_slot;
     end else if (advance) begin
       slot_r <= slot_r + BLK_W'(1);
     end
   end
-
-  assign o_rd_req_valid = req_valid_r;
-  assign o_rd_req       = req_r;
-  assign o_rd_cancel    = cancel_r;
 
   // ---------------------------------------------------------------------------
   // Beat register
@@ -131,18 +120,15 @@ module dbs_record_reader
     end
   end
 
-  assign size_mask       = OFFSET_W'((1 << log_size_r) - 1);
-  assign advance         = beat_valid_r && !stopping_r && (!rec_valid_r || i_rec_ready);
-  assign beat_done       = advance && (offset_r == offset_end_r);
-  assign load            = i_rd_data_valid && o_rd_data_ready;
-
-  // Data still arriving after a stop is taken and dropped.
-  assign o_rd_data_ready = (open_r && (!beat_valid_r || beat_done)) || stopping_r;
+  assign size_mask  = OFFSET_W'((1 << log_size_r) - 1);
+  assign advance    = beat_valid_r && !stopping && (!rec_valid_r || i_rec_ready);
+  assign beat_done  = advance && (offset_r == offset_end_r);
+  assign beat_ready = !beat_valid_r || beat_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_valid_r <= 1'b0;
-    end else if (stopping_r || i_stop) begin
+    end else if (stopping || i_stop) begin
       beat_valid_r <= 1'b0;
     end else if (load) begin
       beat_valid_r <= 1'b1;
@@ -170,7 +156,7 @@ module dbs_record_reader
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rec_valid_r <= 1'b0;
-    end else if (stopping_r || i_stop) begin
+    end else if (stopping || i_stop) begin
       rec_valid_r <= 1'b0;
     end else if (advance) begin
       rec_valid_r <= 1'b1;
@@ -191,7 +177,6 @@ module dbs_record_reader
   assign o_rec_valid = rec_valid_r;
   assign o_rec       = rec_r;
   assign o_rec_mark  = rec_mark_r;
-  assign o_quiet     = !req_valid_r && !open_r && !i_rd_busy && !cancel_r;
 
   // The memory master reports read errors to the scheduler, which stops the
   // job, so the error flag of a beat is not used here.
@@ -204,28 +189,20 @@ module dbs_record_reader
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rd_req_valid && !i_rd_req_ready) |=> (o_rd_req_valid && $stable(
-      o_rd_req
-  )));
-
   a_rec_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rec_valid && !i_rec_ready && !i_stop && !stopping_r) |=>
+      (o_rec_valid && !i_rec_ready && !i_stop && !stopping) |=>
       (o_rec_valid && $stable(
       o_rec
   ) || i_stop));
 
-  a_no_start_while_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (!open_r && !req_valid_r));
-
   a_keep_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (load && !stopping_r) |-> ((keep_first & size_mask) == '0));
+      (load && !stopping) |-> ((keep_first & size_mask) == '0));
 
   a_beat_last_seen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat_done && beat_last_r) |-> !open_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (beat_done && beat_last_r) |-> !o_rd_data_ready);
 `endif
 
 endmodule

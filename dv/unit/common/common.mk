@@ -3,7 +3,8 @@
 # Unit tests and lint for the common RTL modules
 # =============================================================================
 
-COMMON_RTL       := $(sort $(wildcard rtl/common/*.sv))
+# The package goes first for the read requester
+COMMON_RTL       := rtl/pkg/dbs_pkg.sv $(sort $(wildcard rtl/common/*.sv))
 COMMON_MODELS    := $(sort $(wildcard rtl/common/asap7/*.sv))
 COMMON_TB_DIR    := dv/unit/common
 COMMON_OUT       := build/common
@@ -11,9 +12,9 @@ COMMON_SEED      ?= 1
 COMMON_TESTS     := dbs_ram dbs_fifo dbs_skid dbs_rr_arb dbs_crc32c dbs_crc32c_combine \
                     dbs_beat_unpack
 COMMON_TOPS      := dbs_ram_1r1w dbs_ram_1rw dbs_fifo dbs_skid dbs_rr_arb dbs_crc32c \
-                    dbs_crc32c_combine dbs_beat_unpack
+                    dbs_crc32c_combine dbs_beat_unpack dbs_read_requester
 COMMON_VERILATE  := verilator --binary --assert -Wall -Wno-fatal -j 0 -Irtl/common
-COMMON_LINT      := verilator --lint-only -Wall -Irtl/common
+COMMON_LINT      := verilator --lint-only -Wall -Irtl/common rtl/lint.vlt
 
 .PHONY: test-common lint-common test-common-dbs_ram_asap7 lint-common-asap7
 

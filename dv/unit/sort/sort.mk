@@ -6,8 +6,8 @@
 SORT_BUILD   := $(BUILD)/sort
 SORT_RTL     := rtl/pkg/dbs_pkg.sv rtl/common/dbs_ram_1r1w.sv rtl/common/dbs_crc32c.sv \
                 rtl/common/dbs_crc32c_table.sv rtl/common/dbs_crc32c_combine.sv \
-                rtl/sort/dbs_sort_histogram.sv rtl/sort/dbs_flush_fifo.sv \
-                rtl/sort/dbs_record_reader.sv rtl/sort/dbs_key_former.sv \
+                rtl/common/dbs_read_requester.sv rtl/sort/dbs_sort_histogram.sv \
+                rtl/sort/dbs_flush_fifo.sv rtl/sort/dbs_record_reader.sv rtl/sort/dbs_key_former.sv \
                 rtl/sort/dbs_scatter_lane.sv rtl/sort/dbs_sort_ctrl.sv rtl/sort/dbs_sort_engine.sv
 SORT_TB      := dv/unit/sort/tb_sort_mem.sv dv/unit/sort/tb_sort.sv
 SORT_C       := dv/model/dbs_model.c dv/model/dbs_gen.c dv/unit/sort/tb_sort_dpi.c
