@@ -6,3 +6,4 @@
 -f rtl/dbs_top.f
 rtl/common/dbs_asap7_ram_tile.sv
 rtl/common/dbs_asap7_regfile_tile.sv
+rtl/common/dbs_asap7_tile_array.sv

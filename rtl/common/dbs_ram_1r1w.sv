@@ -22,10 +22,8 @@ module dbs_ram_1r1w #(
 );
 
   // ---------------------------------------------------------------------------
-  // Macro tiling
+  // Storage choice
   // ---------------------------------------------------------------------------
-
-  localparam int TILE_KINDS = 3;
 
 `ifdef DBS_ASAP7
   localparam int FLOP_BITS = 4096;
@@ -33,53 +31,6 @@ module dbs_ram_1r1w #(
 `else
   localparam int USE_MACRO = 0;
 `endif
-
-  function automatic int tile_depth(input int kind);
-    case (kind)
-      0:       return 128;
-      1:       return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int tile_width(input int kind);
-    case (kind)
-      0:       return 64;
-      1:       return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  // Each macro is charged 200 um2 on top of its area for halo, pins and read
-  // mux, so that a large array takes a few large macros rather than many
-  // small ones.
-  localparam longint MACRO_OVERHEAD = 200000;
-
-  // Liberty cell area in units of 0.001 um2
-  function automatic longint tile_area(input int kind);
-    case (kind)
-      0:       return 275188;
-      1:       return 229324;
-      default: return 82413;
-    endcase
-  endfunction
-
-  function automatic longint tiled_area(input int kind);
-    int rows;
-    int columns;
-    rows    = (WORDS + tile_depth(kind) - 1) / tile_depth(kind);
-    columns = (WIDTH + tile_width(kind) - 1) / tile_width(kind);
-    return longint'(rows) * longint'(columns) * (tile_area(kind) + MACRO_OVERHEAD);
-  endfunction
-
-  function automatic int best_tile();
-    int best;
-    best = 0;
-    for (int kind = 1; kind < TILE_KINDS; kind++) begin
-      if (tiled_area(kind) < tiled_area(best)) best = kind;
-    end
-    return best;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Write mask
@@ -99,60 +50,20 @@ module dbs_ram_1r1w #(
   // ---------------------------------------------------------------------------
 
   if (USE_MACRO != 0) begin : g_macro
-    localparam int TILE = best_tile();
-    localparam int TILE_DEPTH = tile_depth(TILE);
-    localparam int TILE_WIDTH = tile_width(TILE);
-    localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int ROWS = (WORDS + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int PAD_WIDTH = COLUMNS * TILE_WIDTH;
-
-    logic [  PAD_WIDTH-1:0] wr_data_pad;
-    logic [  PAD_WIDTH-1:0] wr_mask_pad;
-    logic [TILE_ADDR_W-1:0] wr_tile_addr;
-    logic [TILE_ADDR_W-1:0] rd_tile_addr;
-    logic [      ROW_W-1:0] wr_row;
-    logic [      ROW_W-1:0] rd_row;
-    logic [      ROW_W-1:0] rd_row_r;
-    logic [  PAD_WIDTH-1:0] row_data     [ROWS];
-
-    assign wr_data_pad  = PAD_WIDTH'(i_wr_data);
-    assign wr_mask_pad  = PAD_WIDTH'(wr_mask);
-    assign wr_tile_addr = TILE_ADDR_W'(i_wr_addr);
-    assign rd_tile_addr = TILE_ADDR_W'(i_rd_addr);
-
-    if (ROWS > 1) begin : g_rows
-      assign wr_row = i_wr_addr[ADDR_W-1:TILE_ADDR_W];
-      assign rd_row = i_rd_addr[ADDR_W-1:TILE_ADDR_W];
-    end else begin : g_single_row
-      assign wr_row = '0;
-      assign rd_row = '0;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_rd_en) rd_row_r <= rd_row;
-    end
-
-    for (genvar row = 0; row < ROWS; row++) begin : g_row
-      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        dbs_asap7_regfile_tile #(
-            .DEPTH(TILE_DEPTH),
-            .WIDTH(TILE_WIDTH)
-        ) u_tile (
-            .i_clk    (i_clk),
-            .i_rd_en  (i_rd_en && (rd_row == ROW_W'(row))),
-            .i_rd_addr(rd_tile_addr),
-            .o_rd_data(row_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
-            .i_wr_en  (i_wr_en && (wr_row == ROW_W'(row))),
-            .i_wr_addr(wr_tile_addr),
-            .i_wr_data(wr_data_pad[column*TILE_WIDTH+:TILE_WIDTH]),
-            .i_wr_mask(wr_mask_pad[column*TILE_WIDTH+:TILE_WIDTH])
-        );
-      end
-    end
-
-    assign rd_data = row_data[rd_row_r][WIDTH-1:0];
+    dbs_asap7_tile_array #(
+        .WORDS   (WORDS),
+        .WIDTH   (WIDTH),
+        .TWO_PORT(1)
+    ) u_tiles (
+        .i_clk    (i_clk),
+        .i_rd_en  (i_rd_en),
+        .i_rd_addr(i_rd_addr),
+        .o_rd_data(rd_data),
+        .i_wr_en  (i_wr_en),
+        .i_wr_addr(i_wr_addr),
+        .i_wr_data(i_wr_data),
+        .i_wr_mask(wr_mask)
+    );
   end else begin : g_array
     logic [WIDTH-1:0] mem_r     [WORDS];
     logic [WIDTH-1:0] rd_data_r;

@@ -17,10 +17,8 @@ module dbs_ram_1rw #(
 );
 
   // ---------------------------------------------------------------------------
-  // Macro tiling
+  // Storage choice
   // ---------------------------------------------------------------------------
-
-  localparam int TILE_KINDS = 15;
 
 `ifdef DBS_ASAP7
   localparam int FLOP_BITS = 4096;
@@ -29,139 +27,25 @@ module dbs_ram_1rw #(
   localparam int USE_MACRO = 0;
 `endif
 
-  function automatic int tile_depth(input int kind);
-    case (kind)
-      0:       return 256;
-      1:       return 64;
-      2:       return 2048;
-      3:       return 256;
-      4:       return 256;
-      5:       return 128;
-      6:       return 64;
-      7:       return 64;
-      8:       return 64;
-      9:       return 256;
-      10:      return 256;
-      11:      return 32;
-      12:      return 512;
-      13:      return 64;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int tile_width(input int kind);
-    case (kind)
-      0:       return 256;
-      1:       return 256;
-      2:       return 39;
-      3:       return 32;
-      4:       return 34;
-      5:       return 64;
-      6:       return 21;
-      7:       return 25;
-      8:       return 28;
-      9:       return 128;
-      10:      return 64;
-      11:      return 46;
-      12:      return 8;
-      13:      return 20;
-      default: return 22;
-    endcase
-  endfunction
-
-  // Each macro is charged 200 um2 on top of its area for halo, pins and read
-  // mux, so that a large array takes a few large macros rather than many
-  // small ones.
-  localparam longint MACRO_OVERHEAD = 200000;
-
-  // Liberty cell area in units of 0.001 um2
-  function automatic longint tile_area(input int kind);
-    case (kind)
-      0:       return 2751883;
-      1:       return 1517411;
-      2:       return 3353857;
-      3:       return 343985;
-      4:       return 365484;
-      5:       return 343985;
-      6:       return 56435;
-      7:       return 67185;
-      8:       return 75247;
-      9:       return 1375941;
-      10:      return 687971;
-      11:      return 61810;
-      12:      return 171993;
-      13:      return 53748;
-      default: return 59122;
-    endcase
-  endfunction
-
-  function automatic longint tiled_area(input int kind);
-    int rows;
-    int columns;
-    rows    = (WORDS + tile_depth(kind) - 1) / tile_depth(kind);
-    columns = (WIDTH + tile_width(kind) - 1) / tile_width(kind);
-    return longint'(rows) * longint'(columns) * (tile_area(kind) + MACRO_OVERHEAD);
-  endfunction
-
-  function automatic int best_tile();
-    int best;
-    best = 0;
-    for (int kind = 1; kind < TILE_KINDS; kind++) begin
-      if (tiled_area(kind) < tiled_area(best)) best = kind;
-    end
-    return best;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
 
   if (USE_MACRO != 0) begin : g_macro
-    localparam int TILE = best_tile();
-    localparam int TILE_DEPTH = tile_depth(TILE);
-    localparam int TILE_WIDTH = tile_width(TILE);
-    localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int ROWS = (WORDS + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int PAD_WIDTH = COLUMNS * TILE_WIDTH;
-
-    logic [  PAD_WIDTH-1:0] wr_data_pad;
-    logic [TILE_ADDR_W-1:0] tile_addr;
-    logic [      ROW_W-1:0] row;
-    logic [      ROW_W-1:0] rd_row_r;
-    logic [  PAD_WIDTH-1:0] row_data    [ROWS];
-
-    assign wr_data_pad = PAD_WIDTH'(i_wr_data);
-    assign tile_addr   = TILE_ADDR_W'(i_addr);
-
-    if (ROWS > 1) begin : g_rows
-      assign row = i_addr[ADDR_W-1:TILE_ADDR_W];
-    end else begin : g_single_row
-      assign row = '0;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_en) rd_row_r <= row;
-    end
-
-    for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_row
-      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        dbs_asap7_ram_tile #(
-            .DEPTH(TILE_DEPTH),
-            .WIDTH(TILE_WIDTH)
-        ) u_tile (
-            .i_clk    (i_clk),
-            .i_en     (i_en && (row == ROW_W'(row_index))),
-            .i_wr     (i_wr),
-            .i_addr   (tile_addr),
-            .i_wr_data(wr_data_pad[column*TILE_WIDTH+:TILE_WIDTH]),
-            .o_rd_data(row_data[row_index][column*TILE_WIDTH+:TILE_WIDTH])
-        );
-      end
-    end
-
-    assign o_rd_data = row_data[rd_row_r][WIDTH-1:0];
+    dbs_asap7_tile_array #(
+        .WORDS   (WORDS),
+        .WIDTH   (WIDTH),
+        .TWO_PORT(0)
+    ) u_tiles (
+        .i_clk    (i_clk),
+        .i_rd_en  (i_en),
+        .i_rd_addr(i_addr),
+        .o_rd_data(o_rd_data),
+        .i_wr_en  (i_wr),
+        .i_wr_addr(i_addr),
+        .i_wr_data(i_wr_data),
+        .i_wr_mask('1)
+    );
   end else begin : g_array
     logic [WIDTH-1:0] mem_r     [WORDS];
     logic [WIDTH-1:0] rd_data_r;
