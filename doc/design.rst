@@ -24,7 +24,8 @@ between them is valid/ready, and its types are defined in the package dbs_pkg.
                                       dbs_range_coder, dbs_range_encoder,
                                       dbs_code_packer
    Block scheduler and stream writer  dbs_block_sched, dbs_stream_writer          rtl/ctrl
-   Common modules                     RAM wrappers, FIFOs, arbiter, CRC-32C       rtl/common
+   Common modules                     RAM wrappers, FIFOs, arbiter, CRC-32C,      rtl/common
+                                      read requester
    =================================  ==========================================  ===============
 
 The top, dbs_top, instantiates one sort engine with four lanes, four coding
@@ -153,3 +154,71 @@ four jobs are between the queue and the completion ring at once.
 The register file passes the configuration (csr_cfg_t) to the queue and the
 scheduler and receives the status (csr_status_t), the interrupt events and, for
 the error registers, the ring index of each job context.
+
+5. Common Modules
+=================
+
+5.1 Read requester
+------------------
+
+dbs_read_requester holds the read request of a unit that reads one region per
+start, and is used by dbs_key_former and dbs_record_reader. A start latches the
+request and sends it to the read stream unless the region is empty. While the
+request is open, a beat is taken in every cycle in which the unit has room for
+it. The request is open until its last beat is taken.
+
+A stop cancels an open request. A request that is still waiting for the master
+is first held until it is accepted and then cancelled, because a valid request
+can't be withdrawn. From the stop to the next start every beat is taken and
+dropped. The unit reports quiet when no request is waiting or open, no cancel
+is on its way and the stream is not busy.
+
+The unit side of the requester is given in the following table. The read stream
+side is that of section 2.1.
+
+.. table:: Read requester ports on the unit side
+
+   ============  =========  =======================================================
+   Port          Direction  Function
+   ============  =========  =======================================================
+   i_start       in         Latches i_req and ends a stop
+   i_empty       in         Marks the region of a start as empty, so no request
+                            is sent
+   i_req         in         Address, length and job of the region (rd_req_t)
+   i_stop        in         Cancels the request and drops the remaining beats
+   i_beat_ready  in         The unit can take a beat in this cycle
+   o_beat_load   out        A beat is taken in this cycle
+   o_stopping    out        Beats are being dropped after a stop
+   o_quiet       out        Nothing is waiting, open or in flight
+   ============  =========  =======================================================
+
+5.2 RAM wrappers
+----------------
+
+dbs_ram_1r1w (one read port, one write port, optional byte enables) and
+dbs_ram_1rw (one port) hold every array in flops in the simulation build. In
+the ASAP7 build (DBS_ASAP7) an array of more than 4,096 bits is placed as a
+grid of macros by dbs_asap7_tile_array, and smaller arrays stay in flops. Both
+wrappers read with one cycle of latency.
+
+The tile array chooses the macro size with the lowest total area for the
+array, where every macro is charged 200 um2 above its cell area for halo, pins
+and read multiplexing. The width is padded to whole macros. The high address
+bits select a row of macros, and the read row is registered to select the
+output in the next cycle. The macros that can be chosen are given in the
+following table.
+
+.. table:: Macros of the tile array
+
+   ============  ===========  =========================================================
+   Wrapper       Macro kind   Sizes (words x bits)
+   ============  ===========  =========================================================
+   dbs_ram_1r1w  fakeregfile  128x64, 64x64, 32x46
+   dbs_ram_1rw   fakeram7     256x256, 64x256, 2048x39, 256x32, 256x34, 128x64, 64x21,
+                              64x25, 64x28
+   dbs_ram_1rw   fakeram      256x128, 256x64, 32x46, 512x8, 64x20, 64x22
+   ============  ===========  =========================================================
+
+The fakeregfile macros take a bit write mask, which carries the byte enables of
+dbs_ram_1r1w. The fakeram macros return the old word on a write, and the flop
+array of dbs_ram_1rw does the same.
