@@ -198,8 +198,9 @@ side is that of section 2.1.
 dbs_ram_1r1w (one read port, one write port, optional byte enables) and
 dbs_ram_1rw (one port) hold every array in flops in the simulation build. In
 the ASAP7 build (DBS_ASAP7) an array of more than 4,096 bits is placed as a
-grid of macros by dbs_asap7_tile_array, and smaller arrays stay in flops. Both
-wrappers read with one cycle of latency.
+grid of macros by dbs_asap7_tile_array, and smaller arrays stay in flops. Read
+data is returned one cycle after the read, or two with the output register of
+dbs_ram_1r1w (OUT_REG).
 
 The tile array chooses the macro size with the lowest total area for the
 array, where every macro is charged 200 um2 above its cell area for halo, pins
