@@ -19,8 +19,10 @@
 #   timeout      the wall-clock limit ended the test, which is no kill
 #   build-error  the copy did not build
 #   no-result    the test ended without a failure or a result line
+#   no-baseline  the same test command failed on an unmutated copy
 #   line-gone    no line of the file holds the row's old text
-# The run fails unless every row is killed, waived or proved.
+# The run fails unless every baseline passes and every row is killed, waived
+# or proved.
 set -uo pipefail
 
 table=dv/mutants/mutants.tsv
@@ -60,7 +62,7 @@ export TMPDIR=/tmp
 product=$PWD
 
 mkdir -p "$root"
-rm -rf "$root"/*.result "$MUTANT_OBJCACHE_DIR"
+rm -rf "$root"/*.result "$root"/base-* "$MUTANT_OBJCACHE_DIR"
 rows=$(python3 dv/mutants/mutate.py rows --table "$table") || exit 1
 
 # -----------------------------------------------------------------------------
@@ -118,6 +120,46 @@ classify() {
 }
 
 # -----------------------------------------------------------------------------
+# Baseline of one test command
+# -----------------------------------------------------------------------------
+# Every test command first runs on an unmutated copy. A row counts as killed
+# only when the same command passed there.
+base_key() {
+  md5sum <<<"$1" | cut -c1-12
+}
+
+run_base() {
+  local test=$1
+  local key copy log timing start status result wall cpu
+  key=$(base_key "$test")
+  copy="$root/base-$key"
+  log="$copy.log"
+  timing="$copy.time"
+
+  start=$(date +%s)
+  rm -rf "$copy" "$timing"
+  mkdir -p "$copy"
+  git ls-files -z | xargs -0 cp --parents -t "$copy"
+  # shellcheck disable=SC2086
+  {
+    TIMEFORMAT='%U %S'
+    time {
+      MUTANT_COPY_ROOT="$product/$copy" timeout "$limit" make -C "$copy" $test >"$log" 2>&1
+      echo $? >"$copy.status"
+    }
+  } 2>"$timing"
+  status=$(cat "$copy.status")
+  result=passed
+  [ "$status" -eq 0 ] || result=failed
+  wall=$(($(date +%s) - start))
+  cpu=$(awk '{printf "%.0f", $1 + $2}' "$timing" 2>/dev/null)
+  rm -rf "$copy"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "base-$key" 0 "base-$result" "$wall" "${cpu:-0}" "$test" \
+    >"$root/base-$key.result"
+  printf '%-4s %-12s %10s %5s s wall %5s s CPU  %s\n' base "$result" "" "$wall" "${cpu:-0}" "$test"
+}
+
+# -----------------------------------------------------------------------------
 # One mutant
 # -----------------------------------------------------------------------------
 run_one() {
@@ -134,6 +176,10 @@ run_one() {
   if [ "${used:-0}" -eq 0 ]; then
     echo "no line of $file holds: $old" >"$log"
     result=line-gone
+  elif [ "$disposition" != equivalent ] &&
+    ! grep -q $'\tbase-passed\t' "$root/base-$(base_key "$test").result" 2>/dev/null; then
+    echo "the test command failed on the unmutated copy: $test" >"$log"
+    result=no-baseline
   elif [ "$disposition" = equivalent ]; then
     { TIMEFORMAT='%U %S'; time prove "$copy" "$file" >"$log" 2>&1; } 2>"$timing"
     if grep -q "DONE (PASS" "$log"; then
@@ -172,14 +218,16 @@ run_one() {
 # -----------------------------------------------------------------------------
 # All selected rows, a few at a time
 # -----------------------------------------------------------------------------
-# The first row of each testbench build runs ahead of the others, so that the
-# rows after it find the objects they share in the cache.
+# The baselines run first, one per testbench build ahead of the others, so
+# that every later build finds the objects it shares in the cache.
 campaign_start=$(date +%s)
 selected=0
 waivers=0
-first=""
-rest=""
+rows_selected=""
+base_first=""
+base_rest=""
 declare -A builds
+declare -A commands
 while IFS=$'\t' read -r id unit file line kind operator old new test disposition; do
   if [ "$selection" != "  " ] && [[ "$selection" != *" $unit "* ]] &&
     [[ "$selection" != *" $id "* ]]; then
@@ -194,44 +242,63 @@ while IFS=$'\t' read -r id unit file line kind operator old new test disposition
       exit 1
       ;;
   esac
-  build=$(sed -E 's/ [A-Z_]+_ARGS=[^ ]*//g' <<<"$test")
-  [ "$disposition" = equivalent ] && build="eqy $id"
-  if [ -z "${builds[$build]:-}" ]; then
-    builds[$build]=1
-    first+="$id"$'\t'"$unit"$'\t'"$file"$'\t'"$line"$'\t'"$kind"$'\t'"$operator"$'\t'"$old"$'\t'"$new"$'\t'"$test"$'\t'"$disposition"$'\n'
-  else
-    rest+="$id"$'\t'"$unit"$'\t'"$file"$'\t'"$line"$'\t'"$kind"$'\t'"$operator"$'\t'"$old"$'\t'"$new"$'\t'"$test"$'\t'"$disposition"$'\n'
+  rows_selected+="$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test"$'\t'"$disposition"$'\n'
+  if [ "$disposition" != equivalent ] && [ -z "${commands[$test]:-}" ]; then
+    commands[$test]=1
+    build=$(sed -E 's/ [A-Z_]+_ARGS=[^ ]*//g' <<<"$test")
+    if [ -z "${builds[$build]:-}" ]; then
+      builds[$build]=1
+      base_first+="$test"$'\n'
+    else
+      base_rest+="$test"$'\n'
+    fi
   fi
 done <<<"$rows"
 
-for phase in "$first" "$rest"; do
-  while IFS=$'\t' read -r id unit file line kind operator old new test disposition; do
-    [ -n "$id" ] || continue
+for phase in "$base_first" "$base_rest"; do
+  while read -r test; do
+    [ -n "$test" ] || continue
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
       wait -n
     done
-    run_one "$id" "$file" "$line" "$old" "$new" "$test" "$disposition" &
+    run_base "$test" &
   done <<<"$phase"
   wait
 done
 
+while IFS=$'\t' read -r id file line old new test disposition; do
+  [ -n "$id" ] || continue
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" "$disposition" &
+done <<<"$rows_selected"
+wait
+
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
-results=$(cat "$root"/*.result 2>/dev/null)
+results=$(cat "$root"/M*.result 2>/dev/null)
+bases=$(cat "$root"/base-*.result 2>/dev/null)
 count() { grep -cP "^\S+\t\S+\t$1\t" <<<"$results"; }
 done_rows=$(grep -c . <<<"$results")
 wall=$(($(date +%s) - campaign_start))
-cpu=$(awk -F'\t' '{sum += $5} END {print sum + 0}' <<<"$results")
+cpu=$(awk -F'\t' '{sum += $5} END {print sum + 0}' <<<"$results"$'\n'"$bases")
 
 echo "mutants: $(count killed) killed, $(count proved) proved, $(count waived) waived," \
   "$(count survived) survived, $(count timeout) timed out, $(count build-error) build errors," \
-  "$(count no-result) without result, $(count unproved) unproved, $(count line-gone) lines gone"
-printf 'mutants: %d rows in %d s wall, %d s CPU (%.1f CPU-minutes), %d at once\n' \
-  "$done_rows" "$wall" "$cpu" "$(awk "BEGIN {print $cpu / 60}")" "$jobs"
+  "$(count no-result) without result, $(count no-baseline) without a passing baseline," \
+  "$(count unproved) unproved, $(count line-gone) lines gone"
+printf 'mutants: %d rows and %d baselines in %d s wall, %d s CPU (%.1f CPU-minutes), %d at once\n' \
+  "$done_rows" "$(grep -c . <<<"$bases")" "$wall" "$cpu" "$(awk "BEGIN {print $cpu / 60}")" "$jobs"
 
 failing=$(awk -F'\t' '$3 !~ /^(killed|proved|waived)$/ {print $1 " " $3}' <<<"$results")
 fail=0
+if grep -q $'\tbase-failed\t' <<<"$bases"; then
+  echo "mutants: test commands that failed on the unmutated copy:"
+  awk -F'\t' '$3 == "base-failed" {print "  " $6}' <<<"$bases"
+  fail=1
+fi
 if [ "$done_rows" -ne "$selected" ] || [ "$selected" -eq 0 ]; then
   echo "mutants: $selected rows selected, $done_rows results"
   fail=1
