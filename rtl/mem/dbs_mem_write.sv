@@ -429,6 +429,27 @@ module dbs_mem_write
   a_out_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_count_r <= WR_CNT_W'(MAX_WR_OUT));
 
+  // Bursts open at the port, from AW to B
+  logic [WR_CNT_W:0] port_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_open_r <= '0;
+    end else begin
+      port_open_r <= port_open_r + (WR_CNT_W + 1)'(o_awvalid && i_awready)
+                   - (WR_CNT_W + 1)'(i_bvalid && o_bready);
+    end
+  end
+
+  a_port_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      port_open_r <= (WR_CNT_W + 1)'(MAX_WR_OUT));
+
+  a_port_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (WR_CNT_W + 1)'(out_count_r) == port_open_r + (WR_CNT_W + 1)'(o_awvalid)
+      + (WR_CNT_W + 1)'(!aw_in_ready) + (WR_CNT_W + 1)'(b_valid_r));
+
   a_err_only_errors :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> o_err.resp[1]);
 `endif
