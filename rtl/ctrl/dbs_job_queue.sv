@@ -672,9 +672,10 @@ module dbs_job_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmpl_valid |-> (i_cmpl.index == cmpl_next_r[RING_W-1:0]) && (cmpl_next_r != sched_ptr));
 
+  // After a fatal error completions are taken without room and dropped
   a_cq_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      RING_IDX_W'(cmpl_next_r - i_cfg.cq_cons) <= RING_IDX_W'(RING_ENTRIES));
+      !fatal_r |-> RING_IDX_W'(cmpl_next_r - i_cfg.cq_cons) <= RING_IDX_W'(RING_ENTRIES));
 
   a_resp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_resp_valid |-> resp_valid);
@@ -689,6 +690,64 @@ module dbs_job_queue
 
   a_cancel_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_cancel |-> fatal_r);
+
+  // Handshakes counted at the ports
+  logic [RING_IDX_W-1:0] jobs_out_r;
+  logic [RING_IDX_W-1:0] cmpl_in_r;
+  logic [RING_IDX_W-1:0] cmpl_kept_r;
+  logic [RING_IDX_W-1:0] entry_cmds_r;
+  logic [RING_IDX_W-1:0] entry_beats_r;
+  logic [    STRB_W-1:0] entry_strb;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jobs_out_r    <= '0;
+      cmpl_in_r     <= '0;
+      cmpl_kept_r   <= '0;
+      entry_cmds_r  <= '0;
+      entry_beats_r <= '0;
+    end else begin
+      jobs_out_r    <= jobs_out_r + RING_IDX_W'(job_fire);
+      cmpl_in_r     <= cmpl_in_r + RING_IDX_W'(cmpl_fire);
+      cmpl_kept_r   <= cmpl_kept_r + RING_IDX_W'(cmpl_fire && !fatal_r);
+      entry_cmds_r  <= entry_cmds_r + RING_IDX_W'(o_wr_cmd_valid && i_wr_cmd_ready);
+      entry_beats_r <= entry_beats_r + RING_IDX_W'(o_wr_data_valid && i_wr_data_ready);
+    end
+  end
+
+  assign entry_strb = entry_beats_r[0] ? {{CMPL_BYTES{1'b1}}, CMPL_BYTES'(0)} :
+                                         {CMPL_BYTES'(0), {CMPL_BYTES{1'b1}}};
+
+  a_job_ring_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_job_valid |-> (o_job.index == jobs_out_r[RING_W-1:0]) &&
+                      (o_job.job == jobs_out_r[JOB_W-1:0]));
+
+  a_jobs_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      RING_IDX_W'(jobs_out_r - cmpl_in_r) <= RING_IDX_W'(JOBS));
+
+  a_write_per_cmpl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (RING_IDX_W'(cmpl_kept_r - entry_cmds_r) == RING_IDX_W'(o_wr_cmd_valid)) &&
+      (RING_IDX_W'(cmpl_kept_r - entry_beats_r) == RING_IDX_W'(o_wr_data_valid)));
+
+  a_entry_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_cmd_valid |-> o_wr_cmd.addr[CQ_ALIGN-1:0] == {entry_cmds_r[RING_W-1:1], BEAT_SHIFT'(0)});
+
+  a_entry_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_data_valid |-> o_wr_data.strb == entry_strb);
+
+  a_entry_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmpl_fire && !fatal_r |-> RING_IDX_W'(cmpl_in_r - i_cfg.cq_cons) < RING_IDX_W'(RING_ENTRIES));
+
+  a_full_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmpl_valid && !fatal_r &&
+      (RING_IDX_W'(cq_prod_r - i_cfg.cq_cons) == RING_IDX_W'(RING_ENTRIES)) |-> !o_cmpl_ready);
 `endif
 // verilog_format: on
 
