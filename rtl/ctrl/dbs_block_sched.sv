@@ -856,6 +856,52 @@ module dbs_block_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       writer_busy |-> job_valid_r[writer_entry_r]);
 
+  // Jobs and completions counted at the ports, with the fields of each job
+  // kept by its place in arrival order
+  logic    [RING_IDX_W-1:0]             jobs_in_r;
+  logic    [RING_IDX_W-1:0]             cmpl_out_r;
+  logic    [      JOBS-1:0][RING_W-1:0] seen_index_r;
+  logic    [      JOBS-1:0][      31:0] seen_tag_r;
+  status_e [      JOBS-1:0]             seen_status_r;
+  logic    [     JOB_W-1:0]             cmpl_place;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jobs_in_r  <= '0;
+      cmpl_out_r <= '0;
+    end else begin
+      jobs_in_r  <= jobs_in_r + RING_IDX_W'(job_take);
+      cmpl_out_r <= cmpl_out_r + RING_IDX_W'(cmpl_take);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_take) begin
+      seen_index_r[jobs_in_r[JOB_W-1:0]]  <= i_job.index;
+      seen_tag_r[jobs_in_r[JOB_W-1:0]]    <= i_job.desc.tag;
+      seen_status_r[jobs_in_r[JOB_W-1:0]] <= i_job.pre_status;
+    end
+  end
+
+  assign cmpl_place = cmpl_out_r[JOB_W-1:0];
+
+  a_cmpl_for_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmpl_valid |-> jobs_in_r != cmpl_out_r);
+
+  a_cmpl_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmpl_valid |-> (o_cmpl.index == seen_index_r[cmpl_place]) &&
+                       (o_cmpl.tag == seen_tag_r[cmpl_place]));
+
+  a_pre_status_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmpl_valid && (seen_status_r[cmpl_place] != STATUS_OK) |->
+      (o_cmpl.status == seen_status_r[cmpl_place]) && (o_cmpl.out_len == '0));
+
+  a_jobs_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      RING_IDX_W'(jobs_in_r - cmpl_out_r) <= RING_IDX_W'(JOBS));
+
   function automatic logic [JOBS-1:0] ctx_match(input logic [JOB_W-1:0] ctx);
     for (int e = 0; e < JOBS; e++) begin
       ctx_match[e] = (job_ctx_r[e] == ctx);

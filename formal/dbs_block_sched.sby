@@ -1,0 +1,43 @@
+# =============================================================================
+# dbs_block_sched.sby
+# One completion per job, in job order
+# =============================================================================
+# prove: full proof (smtbmc k-induction, depth 3) with the package as shipped.
+#        Jobs arrive in ring order as the job queue proof shows, and the sort
+#        engine, the coding lanes, the stream writer, the memory errors, the
+#        aborts and the scratch layout are free inputs. Every completion is
+#        for a job held, in arrival order, with the job's own index and tag,
+#        and a job that came with a failed status completes with that status
+#        and no output. Liveness (that every job completes) is not covered.
+# reach: cover run (depth 30) showing two completions, the second with
+#        status OK, so the proof is not vacuous.
+
+[tasks]
+prove
+reach
+
+[options]
+prove: mode prove
+prove: depth 3
+reach: mode cover
+reach: depth 30
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top dbs_block_sched_formal -D FORMAL dbs_pkg.sv dbs_ram_1r1w.sv dbs_fifo.sv dbs_sched_layout.sv dbs_sched_code.sv dbs_block_sched.sv dbs_block_sched_formal.sv
+prep -top dbs_block_sched_formal
+flatten
+opt -fast
+memory_map
+opt -fast
+
+[files]
+rtl/pkg/dbs_pkg.sv
+rtl/common/dbs_ram_1r1w.sv
+rtl/common/dbs_fifo.sv
+rtl/ctrl/dbs_sched_layout.sv
+rtl/ctrl/dbs_sched_code.sv
+rtl/ctrl/dbs_block_sched.sv
+formal/dbs_block_sched_formal.sv
