@@ -239,6 +239,60 @@ module dbs_flush_fifo
   ) && $stable(
       o_beat_number
   )));
+
+  // Reference queue of the lines pushed and not yet sent whole
+  typedef struct packed {
+    logic [LINE_BYTES*8-1:0] data;
+    logic [LINE_BYTES-1:0]   strb;
+    logic [INDEX_W-1:0]      index;
+    logic [1:0]              first;
+    logic [1:0]              last;
+  } line_t;
+
+  // The queue is changed and read in one block, and its head is kept in
+  // registers, because a change of a queue does not wake a combinational block
+  line_t       model_q       [$];
+  line_t       model_head_r;
+  logic        model_valid_r;
+  logic  [1:0] model_beat_r;
+  logic        beat_match;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_q.delete();
+      model_valid_r <= 1'b0;
+      model_beat_r  <= '0;
+    end else begin
+      if (o_beat_valid && i_beat_ready) begin
+        model_beat_r <= model_beat_r + 2'd1;
+        if (o_beat_last && (model_q.size() != 0)) void'(model_q.pop_front());
+      end
+      if (i_push) begin
+        model_q.push_back({i_push_data, i_push_strb, i_push_index, i_push_first, i_push_last});
+      end
+      model_valid_r <= (model_q.size() != 0);
+      if (model_q.size() != 0) begin
+        model_head_r <= model_q[0];
+        if ((o_beat_valid && i_beat_ready && o_beat_last) || !model_valid_r) begin
+          model_beat_r <= model_q[0].first;
+        end
+      end
+    end
+  end
+
+  assign beat_match = model_valid_r && (o_beat_index == model_head_r.index) &&
+      (o_beat_number == model_beat_r) &&
+      (o_beat_count_m1 == model_head_r.last - model_head_r.first) &&
+      (o_beat_first == (model_beat_r == model_head_r.first)) &&
+      (o_beat_last == (model_beat_r == model_head_r.last)) &&
+      (o_beat_data == model_head_r.data[model_beat_r*DATA_W+:DATA_W]) &&
+      (o_beat_strb == model_head_r.strb[model_beat_r*STRB_W+:STRB_W]);
+
+  a_line_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_valid |-> beat_match);
+
+  a_empty_model :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty |-> !model_valid_r);
 `endif
 
 endmodule
