@@ -9,7 +9,7 @@ SORT_RTL     := rtl/pkg/dbs_pkg.sv rtl/common/dbs_ram_1r1w.sv rtl/common/dbs_crc
                 rtl/sort/dbs_sort_histogram.sv rtl/sort/dbs_flush_fifo.sv \
                 rtl/sort/dbs_record_reader.sv rtl/sort/dbs_key_former.sv \
                 rtl/sort/dbs_scatter_lane.sv rtl/sort/dbs_sort_ctrl.sv rtl/sort/dbs_sort_engine.sv
-SORT_TB      := dv/unit/sort/tb_sort_mem.sv dv/unit/sort/tb_sort.sv
+SORT_TB      := dv/unit/sort/tb_sort_mem.sv dv/unit/sort/tb_sort.sv formal/dbs_scatter_lane_sva.sv
 SORT_C       := dv/model/dbs_model.c dv/model/dbs_gen.c dv/unit/sort/tb_sort_dpi.c
 SORT_CFLAGS  := -O2 -Idv/model -I$(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 SORT_VFLAGS  := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
