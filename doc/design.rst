@@ -153,3 +153,114 @@ four jobs are between the queue and the completion ring at once.
 The register file passes the configuration (csr_cfg_t) to the queue and the
 scheduler and receives the status (csr_status_t), the interrupt events and, for
 the error registers, the ring index of each job context.
+
+5. Formal Verification
+======================
+
+The properties of the following table are proven with SymbiYosys. Each job is
+a file formal/<job>.sby with a harness formal/<job>_formal.sv, and make formal
+runs every job and prints one result line per task with its kind and depth. A
+harness drives the unit from free inputs under the rules of its interfaces and
+states each property as one expression over the unit's ports and, where an
+induction needs it, over its internal state. Every property is also written
+as a concurrent assertion, at the end of the module it checks or, for the
+scatter lane, in the bind file formal/dbs_scatter_lane_sva.sv, and these run
+in the unit and top-level tests.
+
+.. list-table:: Formal properties
+   :header-rows: 1
+   :widths: 16 46 22 16
+
+   * - Unit
+     - Property
+     - Kind
+     - Make target (job)
+   * - dbs_fifo
+     - Words leave in order, none is lost or duplicated, the count is exact
+     - Full proof (pdr), flops at depth 3 and 4, RAM at depth 4 and 5
+     - make formal (dbs_fifo)
+   * - dbs_skid
+     - Words leave in order, none is lost or duplicated
+     - Full proof (pdr)
+     - make formal (dbs_skid)
+   * - dbs_rr_arb
+     - Grants follow the rules, a held request waits at most N-1 grants
+     - Full proof (pdr) at 3, 4 and 10 requesters
+     - make formal (dbs_rr_arb)
+   * - dbs_mem_write
+     - Bursts leave in command order, beats follow whole and in order, each
+       response and error report reaches its command
+     - Bounded, depth 10, reduced package
+     - make formal (dbs_mem_write)
+   * - dbs_mem_write
+     - At most 64 write bursts are outstanding at the port
+     - Full proof (k-induction, depth 3), shipped package
+     - make formal (dbs_mem_write_full)
+   * - dbs_mem_read
+     - Buffer slots are owned per stream and freed in ring order, at most 16
+       bursts are outstanding
+     - Full proof (k-induction, depth 4), shipped package
+     - make formal (dbs_mem_read)
+   * - dbs_mem_read
+     - Beats of a request arrive once each, in address order, with keep and
+       last, and none after a cancel
+     - Bounded, depth 13, reduced package
+     - make formal (dbs_mem_read)
+   * - dbs_range_encoder
+     - Carries and pending 0xFF bytes lose no byte
+     - Full proof (k-induction, depth 4)
+     - make formal (dbs_range_encoder)
+   * - dbs_flush_fifo
+     - Every line leaves once, whole, in push order, with its index, beat
+       numbers and data
+     - Full proof (k-induction, depth 3) at 4, 8 and 16 lines
+     - make formal (dbs_flush_fifo)
+   * - dbs_scatter_lane
+     - Each record takes the next free slot of its bucket, so the slot lies
+       inside the bucket's range, and once the lane has taken its records
+       every slot of every bucket has been given out exactly once
+     - Full proof (k-induction, depth 4), reduced package
+     - make formal (dbs_scatter_lane)
+   * - dbs_scatter_lane
+     - No byte outside the lane's buckets is written, no byte is written
+       twice, and every byte of the buckets is written by the end of the pass
+     - Bounded, depth 20, reduced package, no stalls
+     - make formal (dbs_scatter_lane)
+   * - dbs_job_queue
+     - Jobs leave in ring order with the context of their index, at most four
+       are held, every completion taken gets exactly one write to the ring
+       entry of its index
+     - Full proof (k-induction, depth 4), shipped package
+     - make formal (dbs_job_queue)
+   * - dbs_job_queue
+     - A completion is taken only into an entry the host has read, so it is
+       held while (CQ_PROD - CQ_CONS) mod 2^16 is 64
+     - Full proof (k-induction, depth 4), shipped package
+     - make formal (dbs_job_queue)
+   * - dbs_block_sched
+     - Every completion is for a job held, in arrival order, with the job's
+       own index and tag, and a job that came with a failed status completes
+       with that status and no output
+     - Full proof (k-induction, depth 3), shipped package
+     - make formal (dbs_block_sched)
+
+The job queue and the scheduler jobs have cover tasks that show their proofs
+are not vacuous. The job queue's cover run reaches a completion held on a full
+ring and a write after the ring index wraps, with rings cut to eight entries.
+The scheduler's cover run reaches two completions, the second with status OK.
+
+The proofs leave out the following. The scatter lane is run with the package
+cut to four buckets, 8-line flush FIFOs and blocks of at most 63 slots, in key
+passes only (the record reader is idle), without a stop, and with the output
+array at address zero. Its write checks are bounded to 20 cycles, with records
+offered in every cycle and a write port that never stalls. No byte can be
+written before cycle 16, so the depth covers the first line writes of a pass
+but not the end of a pass of more than a few records. The check that every
+byte has been written at the end of a pass therefore runs in simulation only
+(a_write_all in the bind file). The flush FIFO is proven at up to 16 lines,
+against 256 in the shipped lane. The job queue and the scheduler are proven at
+full size, with the register file replaced by the rule that DQ_PROD and
+CQ_CONS take only the writes that the register file accepts (interface section
+4.1). Only safety is proven, so that every job is eventually completed is shown
+by the top-level tests and not by a proof. The order check of the memory
+master's write side uses the reduced package of eight write tags.

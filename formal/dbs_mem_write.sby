@@ -11,7 +11,8 @@
 #          stream and command it belongs to, in order.
 #   limit: depth 14 cycles from reset, deep enough to use all eight tags and
 #          to try a ninth. At most eight bursts are outstanding at the port
-#          and o_wr_inflight counts the commands not yet answered.
+#          and o_wr_inflight counts the commands not yet answered. The limit
+#          of 64 of the shipped package is proven by dbs_mem_write_full.sby.
 #   reach: cover run (depth 14) showing that all eight tags come into use
 #          and that an error response reaches its command, so the bounded
 #          checks above are not vacuous.

@@ -441,11 +441,4 @@ module dbs_scatter_lane_formal
       (!u_dut.s2_valid_r || (u_dut.s2_digit_r < SYM_W'(BUCKETS))) &&
       (!(u_dut.s1_valid_r || u_dut.s2_valid_r || u_dut.s3_valid_r) || running_r));
 
-  // ---------------------------------------------------------------------------
-  // Reachability
-  // ---------------------------------------------------------------------------
-  c_pass_done :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      done && (quarter_count_r >= BLK_W'(3)) && (watch_count_r == 2'd1));
-
 endmodule

@@ -4,9 +4,12 @@
 # =============================================================================
 
 FORMAL_BUILD    ?= build/formal
-FORMAL_JOBS     ?= dbs_fifo dbs_skid dbs_rr_arb dbs_mem_write dbs_mem_read dbs_range_encoder
+FORMAL_JOBS     ?= dbs_fifo dbs_skid dbs_rr_arb dbs_mem_write dbs_mem_write_full dbs_mem_read \
+                   dbs_range_encoder dbs_flush_fifo dbs_scatter_lane dbs_job_queue dbs_block_sched
 FORMAL_TIMEOUT  ?= 900
 FORMAL_PKG      := $(FORMAL_BUILD)/pkg/dbs_pkg.sv
+FORMAL_PKG_SORT := $(FORMAL_BUILD)/pkg_sort/dbs_pkg.sv
+FORMAL_PKG_RING := $(FORMAL_BUILD)/pkg_ring/dbs_pkg.sv
 
 COVERAGE_BUILD  ?= build/coverage
 COVERAGE_DAT    := $(COVERAGE_BUILD)/dat
@@ -43,9 +46,30 @@ $(FORMAL_PKG): rtl/pkg/dbs_pkg.sv
 	  || { echo "formal: reduced package does not match dbs_pkg.sv"; rm -f $@.tmp; exit 1; }
 	mv $@.tmp $@
 
+# The scatter lane job uses four buckets, 8-line flush FIFOs and 6-bit
+# slot numbers, with the pointer entry narrowed to match.
+$(FORMAL_PKG_SORT): rtl/pkg/dbs_pkg.sv
+	@mkdir -p $(@D)
+	sed -e 's/\(BUCKETS *= \)[0-9]*;/\14;/' \
+	    -e 's/\(FLUSH_LINES *= \)[0-9]*;/\18;/' \
+	    -e 's/\(BLK_W *= \)[0-9]*;/\16;/' \
+	    -e 's/\(PTR_W *= \)[0-9]*;/\113;/' $< > $@.tmp
+	@test "$$(grep -cE '(BUCKETS *= 4|FLUSH_LINES *= 8|BLK_W *= 6|PTR_W *= 13);' $@.tmp)" -eq 4 \
+	  || { echo "formal: reduced sort package does not match dbs_pkg.sv"; rm -f $@.tmp; exit 1; }
+	mv $@.tmp $@
+
+# The job queue's cover run uses rings of eight entries
+$(FORMAL_PKG_RING): rtl/pkg/dbs_pkg.sv
+	@mkdir -p $(@D)
+	sed -e 's/\(RING_ENTRIES *= \)[0-9]*;/\18;/' \
+	    -e 's/\(RING_W *= \)[0-9]*;/\13;/' $< > $@.tmp
+	@test "$$(grep -cE '(RING_ENTRIES *= 8|RING_W *= 3);' $@.tmp)" -eq 2 \
+	  || { echo "formal: reduced ring package does not match dbs_pkg.sv"; rm -f $@.tmp; exit 1; }
+	mv $@.tmp $@
+
 # One line per task: the status that sby wrote, the mode and the depth. A
 # task without a status file, or with anything but PASS, is a failure.
-$(FORMAL_BUILD)/%.result: formal/%.sby formal-force $(FORMAL_PKG)
+$(FORMAL_BUILD)/%.result: formal/%.sby formal-force $(FORMAL_PKG) $(FORMAL_PKG_SORT) $(FORMAL_PKG_RING)
 	@mkdir -p $(@D)
 	@TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f --prefix $(FORMAL_BUILD)/$* $< \
 	  > $(FORMAL_BUILD)/$*.log 2>&1 || true; \

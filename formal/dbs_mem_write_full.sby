@@ -1,5 +1,5 @@
 # =============================================================================
-# dbs_mem_write_limit.sby
+# dbs_mem_write_full.sby
 # Outstanding write limit at the full package size
 # =============================================================================
 # Full proof (smtbmc k-induction) with the package as shipped, 64 tags and all
@@ -17,8 +17,8 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top dbs_mem_write_limit_formal -D FORMAL dbs_pkg.sv dbs_ram_1r1w.sv dbs_fifo.sv dbs_skid.sv dbs_rr_arb.sv dbs_mem_write.sv dbs_mem_write_limit_formal.sv
-prep -top dbs_mem_write_limit_formal
+read_slang --top dbs_mem_write_full_formal -D FORMAL dbs_pkg.sv dbs_ram_1r1w.sv dbs_fifo.sv dbs_skid.sv dbs_rr_arb.sv dbs_mem_write.sv dbs_mem_write_full_formal.sv
+prep -top dbs_mem_write_full_formal
 flatten
 opt -fast
 memory_map
@@ -31,4 +31,4 @@ rtl/common/dbs_fifo.sv
 rtl/common/dbs_skid.sv
 rtl/common/dbs_rr_arb.sv
 rtl/mem/dbs_mem_write.sv
-formal/dbs_mem_write_limit_formal.sv
+formal/dbs_mem_write_full_formal.sv

@@ -1,9 +1,9 @@
 // =============================================================================
-// dbs_mem_write_limit_formal.sv
+// dbs_mem_write_full_formal.sv
 // Formal harness of the write limit at full size
 // =============================================================================
 
-module dbs_mem_write_limit_formal
+module dbs_mem_write_full_formal
   import dbs_pkg::*;
 #(
     parameter int unsigned ID_W = 4
