@@ -15,7 +15,8 @@ TB_TESTS      ?= smoke reviewer \
                  slverr decerr fatal abort halt invalid overflow regs reset_first reset_traffic \
                  slot_reuse invariants transform_time coder_rate \
                  many_small_after_large mixed_block_sizes completion_ring_full scratch_exact \
-                 ring_races abort_states timing_spread
+                 ring_races abort_states timing_spread \
+                 reg_same_cycle stats_reset short_blocks
 TB_TESTS_TWO  ?= two_inst
 
 TB_DUT        := -f $(TB_RTL_F)
@@ -25,6 +26,7 @@ TB_SV         := dv/bfm/dbs_axi_mem.sv dv/bfm/dbs_axi_checker.sv dv/bfm/dbs_axil
 TB_C          := dv/bfm/dbs_axi_mem.c dv/tb/tb_util.c dv/model/dbs_model.c dv/model/dbs_gen.c \
                  dv/model/dbs_model_dpi.c
 TB_DEPS       := $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh dv/tb/tests/tb_review_tests.svh dv/model/dbs_model_dpi.svh \
+                 dv/tb/tests/tb_closure_tests.svh \
                  dv/bfm/dbs_axi_mem.h dv/model/dbs_model.h $(wildcard rtl/*/*.sv rtl/*/*/*.sv) \
                  $(wildcard $(TB_RTL_F))
 

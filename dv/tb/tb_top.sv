@@ -1300,6 +1300,7 @@ module tb_top;
   // ---------------------------------------------------------------------------
   task automatic clear_counts();
     u_mem.clear_write_counts();
+    clear_pass_counts();
     for (int i = 0; i < INST; i++) begin
       sorted_blocks[i].delete();
       counts_known[i] = pending[i].size() == 0;
@@ -1308,6 +1309,7 @@ module tb_top;
 
   // Every slot of every pass written exactly once, and nothing else in the
   // record arrays or L buffers. Array 0 is A, 1 is B, 2 and 3 the L buffers.
+  // The totals per array come first, then the runs of each pass on their own.
   task automatic check_scratch_counts(input int inst);
     longint unsigned base;
     longint unsigned size;
@@ -1358,6 +1360,7 @@ module tb_top;
              bad
              ));
     end
+    check_pass_counts(inst);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1365,6 +1368,7 @@ module tb_top;
   // ---------------------------------------------------------------------------
   `include "tb_tests.svh"
   `include "tb_review_tests.svh"
+  `include "tb_closure_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1401,7 +1405,7 @@ module tb_top;
     if ($test$plusargs("axi_log")) u_mem.set_log(1'b1);
 
     reset_all(16);
-    if (!known_test(test_name)) begin
+    if (!known_test(test_name) && !known_closure_test(test_name)) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
     end

@@ -247,6 +247,145 @@ unsigned long long tb_marks_check(void *mem, unsigned long long base, unsigned l
   return bad;
 }
 
+// -----------------------------------------------------------------------------
+// Write counts per pass
+// -----------------------------------------------------------------------------
+// The sort writes of one instance arrive as runs on one array at a time, and
+// a run ends when a write lands on another array. Each closed run keeps the
+// extent it covered and the bytes in that extent not written exactly once.
+#define PASS_INSTANCES 2
+#define PASS_OUTSIDE   4
+
+typedef struct {
+  int                array;
+  unsigned long long extent;
+  unsigned long long bad;
+  unsigned long long first_bad;
+  unsigned           first_count;
+} pass_run_t;
+
+typedef struct {
+  uint8_t           *count;
+  uint64_t           size;
+  uint64_t           extent;
+  uint64_t           outside_first;
+  int                open;
+  int                array;
+  pass_run_t        *runs;
+  unsigned           run_count;
+  unsigned           run_capacity;
+} pass_track_t;
+
+static pass_track_t pass_tracks[PASS_INSTANCES];
+
+static void pass_close(pass_track_t *track) {
+  pass_run_t *run;
+  uint64_t    i;
+
+  if (!track->open) return;
+  if (track->run_count == track->run_capacity) {
+    unsigned    capacity = track->run_capacity ? 2 * track->run_capacity : 256;
+    pass_run_t *grown = (pass_run_t *)realloc(track->runs, capacity * sizeof(pass_run_t));
+    if (grown == NULL) abort();
+    track->runs = grown;
+    track->run_capacity = capacity;
+  }
+  run = &track->runs[track->run_count++];
+  memset(run, 0, sizeof(*run));
+  run->array = track->array;
+  run->extent = track->extent;
+  if (track->array == PASS_OUTSIDE) {
+    run->first_bad = track->outside_first;
+  } else {
+    for (i = 0; i < track->extent; i++) {
+      if (track->count[i] != 1) {
+        if (run->bad == 0) {
+          run->first_bad = i;
+          run->first_count = track->count[i];
+        }
+        run->bad++;
+      }
+    }
+    memset(track->count, 0, (size_t)track->extent);
+  }
+  track->extent = 0;
+  track->open = 0;
+}
+
+void tb_pass_clear(int inst) {
+  pass_track_t *track;
+
+  if (inst < 0 || inst >= PASS_INSTANCES) return;
+  track = &pass_tracks[inst];
+  if (track->count != NULL) memset(track->count, 0, (size_t)track->size);
+  track->extent = 0;
+  track->open = 0;
+  track->run_count = 0;
+}
+
+// One beat of a sort lane. For an array, offset is the beat's offset in it.
+// Outside every array, offset is the address and only bytes are counted.
+void tb_pass_write(int inst, int array, unsigned long long offset, unsigned int strb) {
+  pass_track_t *track;
+  unsigned      i;
+
+  if (inst < 0 || inst >= PASS_INSTANCES) return;
+  track = &pass_tracks[inst];
+  if (!track->open || array != track->array) {
+    pass_close(track);
+    track->open = 1;
+    track->array = array;
+    track->outside_first = offset;
+  }
+  if (array == PASS_OUTSIDE) {
+    for (i = 0; i < 32; i++) track->extent += (strb >> i) & 1u;
+    return;
+  }
+  if (offset + 32 > track->size) {
+    uint64_t size = track->size ? track->size : 65536;
+    uint8_t *grown;
+    while (size < offset + 32) size *= 2;
+    grown = (uint8_t *)realloc(track->count, (size_t)size);
+    if (grown == NULL) abort();
+    memset(grown + track->size, 0, (size_t)(size - track->size));
+    track->count = grown;
+    track->size = size;
+  }
+  for (i = 0; i < 32; i++) {
+    if (((strb >> i) & 1u) == 0) continue;
+    if (track->count[offset + i] != 0xff) track->count[offset + i]++;
+    if (offset + i + 1 > track->extent) track->extent = offset + i + 1;
+  }
+}
+
+// Closes the open run and returns the number of runs since the last clear
+int tb_pass_runs(int inst) {
+  if (inst < 0 || inst >= PASS_INSTANCES) return 0;
+  pass_close(&pass_tracks[inst]);
+  return (int)pass_tracks[inst].run_count;
+}
+
+void tb_pass_run(int inst, int index, int *array, unsigned long long *extent,
+                 unsigned long long *bad, unsigned long long *first_bad,
+                 unsigned int *first_count) {
+  const pass_run_t *run;
+
+  *array = -1;
+  *extent = 0;
+  *bad = 0;
+  *first_bad = 0;
+  *first_count = 0;
+  if (inst < 0 || inst >= PASS_INSTANCES || index < 0 ||
+      (unsigned)index >= pass_tracks[inst].run_count)
+    return;
+  run = &pass_tracks[inst].runs[index];
+  *array = run->array;
+  *extent = run->extent;
+  *bad = run->bad;
+  *first_bad = run->first_bad;
+  *first_count = run->first_count;
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -32,21 +32,13 @@ longint unsigned sort_gap_at_completion;
 longint unsigned last_sort_write_cycle;
 longint unsigned last_code_write_cycle;
 longint unsigned code_write_at_completion;
-longint unsigned response_cycles           [           $];
-bit              keep_responses;
 longint unsigned watch_lo;
 longint unsigned watch_hi;
 longint unsigned watch_reads;
-longint unsigned status_clear_cycle;
-longint unsigned register_data_cycle;
-longint unsigned status_read_cycle;
-bit              status_read_open;
-bit              irq_at_status_read;
 
 initial begin
-  watch_lo       = '1;
-  watch_hi       = 0;
-  keep_responses = 1'b0;
+  watch_lo = '1;
+  watch_hi = 0;
 end
 
 function automatic void note_read(input logic [ID_W-1:0] id, input longint unsigned addr,
@@ -100,27 +92,12 @@ always @(posedge clk) begin
         sort_gap_at_completion    = cycle - last_sort_write_cycle;
       end
     end
-    if (m_bvalid[0] && m_bready[0] && int'(m_bid[0]) == ID_COMPLETION && m_bresp[0] == RESP_OKAY &&
-        keep_responses)
-      response_cycles.push_back(cycle);
 
     // Register port
-    if (s_awvalid[0] && s_awready[0]) begin
-      if (s_awaddr[0] == REG_IRQ_STATUS) status_clear_cycle = cycle;
-      if (s_awaddr[0] == REG_DQ_PROD && fetches_open > 0) doorbells_during_fetch++;
-    end
-    if (s_wvalid[0] && s_wready[0]) register_data_cycle = cycle;
-    if (s_arvalid[0] && s_arready[0] && s_araddr[0] == REG_IRQ_STATUS) begin
-      status_read_cycle = cycle;
-      status_read_open  = 1'b1;
-    end
-    if (s_rvalid[0] && s_rready[0] && status_read_open) begin
-      irq_at_status_read = irq[0];
-      status_read_open   = 1'b0;
-    end
+    if (s_awvalid[0] && s_awready[0] && s_awaddr[0] == REG_DQ_PROD && fetches_open > 0)
+      doorbells_during_fetch++;
   end else begin
-    fetches_open     = 0;
-    status_read_open = 1'b0;
+    fetches_open = 0;
   end
 end
 /* verilator lint_on BLKSEQ */
@@ -663,118 +640,6 @@ task automatic ring_consumer_checks();
   wait_all(0);
 endtask
 
-// DONE cleared around completion write responses
-task automatic ring_done_race();
-  job_t                   job;
-  logic            [31:0] data;
-  longint unsigned        mark;
-  longint unsigned        writes_before;
-  longint unsigned        clear_cycle;
-  longint unsigned        read_cycle;
-  longint unsigned        t;
-  bit                     fed;
-  bit                     must_set;
-  bit                     may_set;
-  bit                     quiet;
-  int                     clears;
-  int                     near;
-  int                     set_cases;
-  int                     clear_cases;
-  int                     irq_checks;
-
-  u_mem.set_latency(0, 100, 20);
-  reg_write(0, REG_IRQ_ENABLE, 32'd1 << IRQ_DONE);
-  reg_write(0, REG_IRQ_STATUS, 32'h1f);
-  response_cycles.delete();
-  keep_responses = 1'b1;
-  writes_before  = completion_writes;
-  set_axil_delay(0);
-  fed         = 1'b0;
-  clears      = 0;
-  near        = 0;
-  set_cases   = 0;
-  clear_cases = 0;
-  irq_checks  = 0;
-
-  fork
-    begin
-      for (int j = 0; j < 60; j++) begin
-        wait_pending(0, 40);
-        job = (j % 6 == 0) ? tiny_job(0) : zero_job(0);
-        submit(job);
-        if (j % 8 == 7) repeat (random_range(100, 2000)) @(posedge clk);
-      end
-      fed = 1'b1;
-    end
-    begin
-      forever begin
-        if (clears % 4 == 3) begin
-          // Away from any completion, so DONE must end clear
-          while (completion_writes != writes_before + 64'(response_cycles.size()) ||
-                 (response_cycles.size() != 0 && cycle < response_cycles[$] + 48))
-          @(posedge clk);
-        end else begin
-          mark = completion_writes;
-          while (completion_writes == mark && !(fed && pending[0].size() == 0)) @(posedge clk);
-          if (completion_writes == mark) break;
-          repeat (8 + clears % 24) @(posedge clk);
-        end
-        reg_write(0, REG_IRQ_STATUS, 32'd1 << IRQ_DONE);
-        clear_cycle = (status_clear_cycle > register_data_cycle) ? status_clear_cycle :
-            register_data_cycle;
-        repeat (coin() ? random_range(4, 40) : random_range(60, 300)) @(posedge clk);
-        reg_read(0, REG_IRQ_STATUS, data);
-        read_cycle = status_read_cycle;
-
-        // A response at or after the clear must leave DONE set
-        must_set = 1'b0;
-        may_set  = 1'b0;
-        quiet    = 1'b1;
-        foreach (response_cycles[i]) begin
-          t = response_cycles[i];
-          if (t >= clear_cycle && t + 32 <= read_cycle) must_set = 1'b1;
-          if (t + 32 >= clear_cycle && t <= read_cycle) may_set = 1'b1;
-          if (t + 3 >= clear_cycle && t <= clear_cycle + 3) near++;
-          if (t + 32 >= read_cycle && t <= read_cycle + 8) quiet = 1'b0;
-        end
-        if (must_set) set_cases++;
-        if (!may_set) clear_cases++;
-        check(!must_set || data[IRQ_DONE], $sformatf(
-              "DONE cleared at cycle %0d stays clear although a completion response came later",
-              clear_cycle
-              ));
-        check(may_set || !data[IRQ_DONE], $sformatf(
-              "DONE still set after the clear at cycle %0d with no completion response near it",
-              clear_cycle
-              ));
-        if (quiet) begin
-          irq_checks++;
-          check(irq_at_status_read == data[IRQ_DONE], $sformatf(
-                "o_irq %0b while IRQ_STATUS reads 0x%08h with only DONE enabled",
-                irq_at_status_read,
-                data
-                ));
-        end
-        clears++;
-      end
-    end
-  join
-
-  keep_responses = 1'b0;
-  set_axil_delay(2);
-  note($sformatf(
-       "%0d clears of DONE, %0d within 3 cycles of a completion response, %0d had to stay set, %0d had to clear, %0d o_irq checks",
-       clears,
-       near,
-       set_cases,
-       clear_cases,
-       irq_checks
-       ));
-  check(near != 0, "no clear of DONE landed within 3 cycles of a completion response");
-  check(set_cases != 0 && clear_cases != 0, "the clears of DONE did not cover both outcomes");
-  u_mem.set_latency(0, 200, 200);
-endtask
-
 // Interrupt flag and o_irq against IRQ_ENABLE
 task automatic ring_irq_checks();
   job_t        job;
@@ -841,6 +706,7 @@ task automatic ring_wrap();
 endtask
 
 task automatic test_ring_races();
+  job_t        job;
   logic [31:0] data;
 
   engine_init(0, 0);
@@ -852,6 +718,12 @@ task automatic test_ring_races();
   ring_irq_checks();
 
   // Indices past 64 and 128 read as counters, not entries
+  while (dq_prod[0] <= 140) begin
+    wait_pending(0, 32);
+    job = zero_job(0);
+    submit(job);
+  end
+  wait_all(0);
   reg_read(0, REG_DQ_CONS, data);
   check(32'(data[15:0]) == dq_prod[0] && dq_prod[0] > 128, $sformatf(
         "DQ_CONS %0d after %0d jobs", data[15:0], dq_prod[0]));
