@@ -150,12 +150,22 @@ endtask
 // -----------------------------------------------------------------------------
 // short_kN: blocks of 1 to 40 bytes at order N
 // -----------------------------------------------------------------------------
+// Every pass of a tiny block is padded to about 9,000 cycles, so only the
+// lengths at the edges of the lane windows run by default: empty lanes
+// (1 to 5, 9), windows that wrap past n (k - 1 to k + 1, 4k, 4k + 1) and the
+// longest block. +short_all runs every length from 1 to 40.
 task automatic test_short(input int order);
   job_t job;
-  int   kinds[3] = '{FILL_RANDOM, FILL_CONSTANT, FILL_TEXT};
+  int kinds[3] = '{FILL_RANDOM, FILL_CONSTANT, FILL_TEXT};
+  int edges[12] = '{1, 2, 3, 4, 5, 9, order - 1, order, order + 1, 4 * order, 4 * order + 1, 40};
+  bit chosen[41];
+  bit every = $test$plusargs("short_all");
+  foreach (chosen[n]) chosen[n] = every && n >= 1;
+  foreach (edges[i]) if (edges[i] >= 1 && edges[i] <= 40) chosen[edges[i]] = 1'b1;
   engine_init(0, 0);
   clear_counts();
   for (int n = 1; n <= 40; n++) begin
+    if (!chosen[n]) continue;
     job = filled_job(0, n, order, 0, n[0], kinds[n%3]);
     job.check_sort = 1'b1;
     run_checked(job);
