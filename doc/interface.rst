@@ -142,7 +142,9 @@ Registers are 32 bits wide at 32-bit aligned addresses. Write and read channels
 are independent. A write is performed when both its address and its data have
 been received, in that order or together, and the strobes select the bytes
 written. A read and a write that are accepted in the same cycle are ordered
-with the read first. A read of an unmapped address returns zero with SLVERR, and
+with the read first. The read returns every register as it was before the
+write, including a side effect of the write on another register (for example
+IRQ_STATUS.INDEX_ERR set by a rejected CQ_CONS write). A read of an unmapped address returns zero with SLVERR, and
 a write to one is dropped with SLVERR. Writes to read-only registers are
 dropped with OKAY.
 
