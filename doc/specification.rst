@@ -167,29 +167,43 @@ c = ceil(n/4), the phases are given by the following table.
 
 .. table:: Padded phase lengths
 
-   ===========================================  ================================
+   ===========================================  ====================================
    Phase                                        Cycles
-   ===========================================  ================================
+   ===========================================  ====================================
    Pre-read                                     T_pre = ceil((c + k) / 4) + 512
    Histogram, bucket starts and block CRC       T_hist = 1,024
-   Pass m, including its table setup            T_pass(m) = 320 + c + w(m) + 8,704
-   ===========================================  ================================
+   Pass m, including its table setup            T_pass(m) = 320 + c + w(m) + T_tail
+   ===========================================  ====================================
 
 The term w(m) is ceil(c/8) when pass m reads or writes 8-byte records (m ≥ 3
 for later passes, m ≥ 4 for the key former's pass), and zero otherwise. The
-transform time is
+tail of a pass is
+
+  T_tail = 512 + 16 · min(c, 512),
+
+and the transform time is
 
   T(n, k) = T_pre + T_hist + sum over m = 0 to k-1 of T_pass(m).
 
-The tail of 8,704 cycles covers the worst case at the end of a pass. Each lane's
-flush FIFO can hold 256 complete lines (1,024 beats) when the last record is
-taken, and the sweep of the 256 partial lines of each lane adds at most 1,024
-more beats per lane. The four lanes therefore have at most 8,192 beats to write
-at one beat per cycle, followed by the 200-cycle response latency and 312 cycles
-of pipeline margin. Records of 8 bytes move 32 bytes per cycle over the four
-lanes, the full width of a beat, so those passes get one eighth more for the
-traffic of the coding lanes. At n = 1 MiB and k = 4, T = 1,151,745 cycles, or
-1.10 cycles per input byte.
+The tail covers the writes that are still open when the lanes have taken their
+last record. A lane writes every 128-byte line as one burst, and every burst
+holds at least one of its records, so a lane writes at most c lines in a pass.
+After its last record it also has at most 512 lines to write: the 256 complete
+lines its flush FIFO can hold and one partial line for each of its 256 buckets.
+Each line is given four cycles whatever its length. A complete line takes four
+write beats, and a short line still occupies one of the 64 outstanding write
+bursts for the response round trip of about 205 cycles, which allows one burst
+every 3.2 cycles. The four lanes share the write port and the outstanding
+bursts, so every line a lane may write adds 16 cycles. The record size does not
+shorten the bound, because a line can hold a single record at any record size.
+The fixed 512 cycles cover the sweep of the 256 buckets at one per cycle, the
+200-cycle response latency of the last burst and 56 cycles of pipeline margin.
+From c = 512 (n of 2,045 bytes and more) the tail is 8,704 cycles.
+
+Records of 8 bytes move 32 bytes per cycle over the four lanes, the full width
+of a beat, so those passes get one eighth more for the traffic of the coding
+lanes. At n = 1 MiB and k = 4, T = 1,151,745 cycles, or 1.10 cycles per input
+byte. A 1 KiB block at k = 8 takes 43,234 cycles.
 
 3. Move-to-Front and Zero Runs
 ==============================

@@ -34,7 +34,9 @@
 #define T_PRE_PAD      512
 #define T_HIST         1024
 #define T_PASS_SETUP   320
-#define T_PASS_TAIL    8704
+#define T_TAIL_BASE    512
+#define T_TAIL_LINES   512
+#define T_TAIL_LINE    16
 
 // -----------------------------------------------------------------------------
 // Helpers
@@ -493,11 +495,13 @@ done:
 // -----------------------------------------------------------------------------
 uint64_t dbs_model_transform_cycles(uint32_t n, unsigned k) {
   uint64_t c     = ((uint64_t)n + 3) / 4;
+  uint64_t lines = c < T_TAIL_LINES ? c : T_TAIL_LINES;
+  uint64_t tail  = T_TAIL_BASE + T_TAIL_LINE * lines;
   uint64_t total = (c + k + 3) / 4 + T_PRE_PAD + T_HIST;
   for (unsigned m = 0; m < k; m++) {
     int      wide = (m == k - 1) ? (m >= 4) : (m >= 3);
     uint64_t w    = wide ? (c + 7) / 8 : 0;
-    total += T_PASS_SETUP + c + w + T_PASS_TAIL;
+    total += T_PASS_SETUP + c + w + tail;
   }
   return total;
 }

@@ -68,7 +68,13 @@ module dbs_sort_ctrl
   localparam int unsigned PRE_PAD = 512;
   localparam int unsigned HIST_CYCLES = 1024;
   localparam int unsigned PASS_SETUP = 320;
-  localparam int unsigned PASS_TAIL = 8704;
+
+  // The pass tail grants 16 cycles, four lanes at four cycles, for each line
+  // a lane can still write. A lane writes at most one line per record, and at
+  // most TAIL_LINES after its last record.
+  localparam int unsigned TAIL_BASE = 512;
+  localparam int unsigned TAIL_LINES = FLUSH_LINES + BUCKETS;
+  localparam int unsigned TAIL_LINE_SHIFT = 4;
 
   localparam int SWEEP_STAGES = 5;
   localparam int SETTLE_CYCLES = 8;
@@ -139,10 +145,12 @@ module dbs_sort_ctrl
   // The block's derived values are registers that follow the command one
   // step per cycle. The pre-read starts after SETTLE_CYCLES, when the last of
   // them, including those of the key formers, has settled.
-  logic [BLK_W-1:0] part_r;
-  logic [BLK_W-1:0] part_times_r [LANES+1];
-  logic [BLK_W-1:0] pre_groups_r;
-  logic [BLK_W-1:0] wide_extra;
+  logic [  BLK_W-1:0] part_r;
+  logic [  BLK_W-1:0] part_times_r [LANES+1];
+  logic [  BLK_W-1:0] pre_groups_r;
+  logic [  BLK_W-1:0] tail_lines_r;
+  logic [CYCLE_W-1:0] tail_r;
+  logic [  BLK_W-1:0] wide_extra;
 
   assign wide_extra = (part_r + BLK_W'(7)) >> 3;
 
@@ -150,7 +158,9 @@ module dbs_sort_ctrl
     part_r       <= (cmd_r.n + BLK_W'(3)) >> 2;
     pre_groups_r <= (part_r + BLK_W'(cmd_r.order) + BLK_W'(3)) >> 2;
     pre_end_r    <= CYCLE_W'(pre_groups_r) + CYCLE_W'(PRE_PAD - 1);
-    pass_end_r   <= CYCLE_W'(part_r) + CYCLE_W'(PASS_SETUP + PASS_TAIL - 1);
+    tail_lines_r <= (part_r < BLK_W'(TAIL_LINES)) ? part_r : BLK_W'(TAIL_LINES);
+    tail_r       <= CYCLE_W'(TAIL_BASE) + (CYCLE_W'(tail_lines_r) << TAIL_LINE_SHIFT);
+    pass_end_r   <= CYCLE_W'(part_r) + CYCLE_W'(PASS_SETUP - 1) + tail_r;
     wide_extra_r <= CYCLE_W'(wide_extra);
     for (int lane = 0; lane <= LANES; lane++) begin
       part_times_r[lane] <= part_r * BLK_W'(lane);

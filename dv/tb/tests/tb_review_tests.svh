@@ -260,11 +260,12 @@ endfunction
 
 function automatic longint unsigned transform_formula(input longint unsigned n, input int k);
   longint unsigned c = (n + 3) / 4;
+  longint unsigned tail = 512 + 16 * ((c < 512) ? c : 512);
   longint unsigned total = (c + longint'(k) + 3) / 4 + 512 + 1024;
   bit wide;
   for (int m = 0; m < k; m++) begin
     wide = (m == k - 1) ? (m >= 4) : (m >= 3);
-    total += 320 + c + (wide ? (c + 7) / 8 : 0) + 8704;
+    total += 320 + c + (wide ? (c + 7) / 8 : 0) + tail;
   end
   return total;
 endfunction
