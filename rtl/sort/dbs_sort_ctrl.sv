@@ -75,6 +75,7 @@ module dbs_sort_ctrl
   localparam int unsigned TAIL_BASE = 512;
   localparam int unsigned TAIL_LINES = FLUSH_LINES + BUCKETS;
   localparam int unsigned TAIL_LINE_SHIFT = 4;
+  localparam int unsigned PASS_FIXED = PASS_SETUP + TAIL_BASE;
 
   localparam int SWEEP_STAGES = 5;
   localparam int SETTLE_CYCLES = 8;
@@ -149,7 +150,7 @@ module dbs_sort_ctrl
   logic [  BLK_W-1:0] part_times_r [LANES+1];
   logic [  BLK_W-1:0] pre_groups_r;
   logic [  BLK_W-1:0] tail_lines_r;
-  logic [CYCLE_W-1:0] tail_r;
+  logic [CYCLE_W-1:0] pass_pad_r;
   logic [  BLK_W-1:0] wide_extra;
 
   assign wide_extra = (part_r + BLK_W'(7)) >> 3;
@@ -159,8 +160,8 @@ module dbs_sort_ctrl
     pre_groups_r <= (part_r + BLK_W'(cmd_r.order) + BLK_W'(3)) >> 2;
     pre_end_r    <= CYCLE_W'(pre_groups_r) + CYCLE_W'(PRE_PAD - 1);
     tail_lines_r <= (part_r < BLK_W'(TAIL_LINES)) ? part_r : BLK_W'(TAIL_LINES);
-    tail_r       <= CYCLE_W'(TAIL_BASE) + (CYCLE_W'(tail_lines_r) << TAIL_LINE_SHIFT);
-    pass_end_r   <= CYCLE_W'(part_r) + CYCLE_W'(PASS_SETUP - 1) + tail_r;
+    pass_pad_r   <= CYCLE_W'(PASS_FIXED - 1) + (CYCLE_W'(tail_lines_r) << TAIL_LINE_SHIFT);
+    pass_end_r   <= CYCLE_W'(part_r) + pass_pad_r;
     wide_extra_r <= CYCLE_W'(wide_extra);
     for (int lane = 0; lane <= LANES; lane++) begin
       part_times_r[lane] <= part_r * BLK_W'(lane);
