@@ -28,7 +28,11 @@ def find_line(lines, recorded, old):
     matches = [number for number, text in enumerate(lines, start=1) if code_of(text) == old]
     if not matches:
         return 0
-    return min(matches, key=lambda number: (abs(number - recorded), number))
+    nearest = min(matches, key=lambda number: (abs(number - recorded), number))
+    if len(matches) > 1:
+        print(f"mutate: line {recorded} moved and its text is on lines "
+              f"{', '.join(map(str, matches))}, so {nearest} is taken; check the row", file=sys.stderr)
+    return nearest
 
 
 def read_table(path):
