@@ -108,6 +108,134 @@ foreach cell [get_cells *] {
 }
 
 # -----------------------------------------------------------------------------
+# Area by unit
+# -----------------------------------------------------------------------------
+# Registers and macros keep their hierarchical names in the flat netlist, while
+# the cells that ABC maps are numbered (_123_). A numbered cell is charged to
+# the unit of the first named cell that its output reaches. Units are the first
+# u_* scope, as in section 3, split at the second u_* scope below it, except
+# for the macro tiles of a RAM wrapper.
+proc area_scopes {name} {
+  global top
+  set scopes [lrange [split $name "."] 0 end-1]
+  set first [lsearch -glob $scopes "u_*"]
+  if {$first < 0} {
+    return [list "($top)" ""]
+  }
+  set unit [join [lrange $scopes 0 $first] "."]
+  set rest [lrange $scopes [expr {$first + 1}] end]
+  set second [lsearch -glob $rest "u_*"]
+  if {$second < 0 || [lsearch -exact [lrange $rest 0 $second] "g_macro"] >= 0} {
+    return [list $unit ""]
+  }
+  return [list $unit [join [lrange $rest 0 $second] "."]]
+}
+
+proc first_load {cell} {
+  set load ""
+  set pins [$cell pin_iterator]
+  while {$load eq "" && [$pins has_next]} {
+    set pin [$pins next]
+    if {![$pin is_driver]} {
+      continue
+    }
+    set net [$pin net]
+    if {$net eq "NULL"} {
+      continue
+    }
+    set net_pins [$net pin_iterator]
+    while {[$net_pins has_next]} {
+      set net_pin [$net_pins next]
+      if {[$net_pin is_load]} {
+        set load [$net_pin instance]
+        break
+      }
+    }
+    $net_pins finish
+  }
+  $pins finish
+  return $load
+}
+
+set all_cells [get_cells *]
+foreach cell $all_cells {
+  set name [plain_name $cell]
+  if {![regexp {^_[0-9]+_$} $name]} {
+    set owner($name) [area_scopes $name]
+  }
+}
+
+foreach cell $all_cells {
+  set name [plain_name $cell]
+  if {[info exists owner($name)]} {
+    continue
+  }
+  set chain {}
+  set current $cell
+  set current_name $name
+  set scopes [list "($top)" ""]
+  while {1} {
+    lappend chain $current_name
+    set load [first_load $current]
+    if {$load eq ""} {
+      break
+    }
+    set load_name [plain_name $load]
+    if {$load_name eq ""} {
+      break
+    }
+    if {[info exists owner($load_name)]} {
+      set scopes $owner($load_name)
+      break
+    }
+    set current $load
+    set current_name $load_name
+  }
+  foreach link $chain {
+    set owner($link) $scopes
+  }
+}
+
+set area_keys {}
+foreach cell $all_cells {
+  set lib_cell [get_property $cell liberty_cell]
+  set cell_name [get_name $lib_cell]
+  set area [get_property $lib_cell area]
+  lassign $owner([plain_name $cell]) unit part
+  set keys [list [list $unit ""]]
+  if {$part ne ""} {
+    lappend keys [list $unit $part]
+  }
+  foreach key $keys {
+    if {![info exists area_cells($key)]} {
+      lappend area_keys $key
+      set area_cells($key)      0
+      set area_flops($key)      0
+      set area_logic($key)      0.0
+      set area_macros($key)     0
+      set area_macro_area($key) 0.0
+    }
+  }
+  foreach key $keys {
+    if {[string match "fake*" $cell_name]} {
+      incr area_macros($key)
+      set area_macro_area($key) [expr {$area_macro_area($key) + $area}]
+    } else {
+      incr area_cells($key)
+      set area_logic($key) [expr {$area_logic($key) + $area}]
+      if {[string match "DFF*" $cell_name]} {
+        incr area_flops($key)
+      }
+    }
+  }
+}
+
+proc area_total {key} {
+  global area_logic area_macro_area
+  return [expr {$area_logic($key) + $area_macro_area($key)}]
+}
+
+# -----------------------------------------------------------------------------
 # Reset paths
 # -----------------------------------------------------------------------------
 # The reset net is buffered only in placement, so its paths are reported on
@@ -277,6 +405,48 @@ if {[llength $reset_ports] == 0} {
   puts $out "  These paths are left out of sections 1, 3 and 4 because the"
   puts $out "  reset net is buffered in placement."
 }
+puts $out "6. Area"
+set area_units {}
+foreach key $area_keys {
+  if {[lindex $key 1] eq ""} {
+    lappend area_units $key
+  }
+}
+set area_units [lsort -command {apply {{a b} {
+  set difference [expr {[area_total $b] - [area_total $a]}]
+  return [expr {$difference < 0 ? -1 : ($difference > 0)}]
+}}} $area_units]
+set width 4
+foreach key $area_keys {
+  set width [expr {max($width, [string length [lindex $key 0]], [string length [lindex $key 1]] + 2)}]
+}
+puts $out [format "  %-${width}s %9s %9s %12s %7s %12s" \
+             "Unit" "Cells" "Registers" "Cells (um2)" "Macros" "Macros (um2)"]
+foreach unit_key $area_units {
+  set unit [lindex $unit_key 0]
+  set rows [list $unit_key]
+  set parts {}
+  foreach key $area_keys {
+    if {[lindex $key 0] eq $unit && [lindex $key 1] ne ""} {
+      lappend parts $key
+    }
+  }
+  foreach key [lsort -index 1 -dictionary $parts] {
+    lappend rows $key
+  }
+  foreach key $rows {
+    if {[lindex $key 1] eq ""} {
+      set label $unit
+    } else {
+      set label "  [lindex $key 1]"
+    }
+    puts $out [format "  %-${width}s %9d %9d %12.2f %7d %12.2f" $label $area_cells($key) \
+                 $area_flops($key) $area_logic($key) $area_macros($key) $area_macro_area($key)]
+  }
+}
+puts $out "  Indented rows split a unit at its next u_* scope and do not add up to"
+puts $out "  it. A numbered cell is charged to the unit of the first named cell that"
+puts $out "  its output drives."
 close $out
 
 # -----------------------------------------------------------------------------

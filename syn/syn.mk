@@ -15,7 +15,7 @@ SLANG        ?= slang
 SYN_DIR      := $(BUILD)/syn/$(SYNTH_TOP)
 SYN_RESULTS  := $(SYN_DIR)/results/asap7/$(SYNTH_TOP)/base
 SYN_REPORT   := $(SYN_DIR)/report.txt
-SYN_SECTIONS := Design Macros Units Paths Reset
+SYN_SECTIONS := Design Macros Units Paths Reset Area
 
 # The stock flow is run where it lies, with this repository's configuration.
 # Its log hides the front end's messages, so slang is run again on a failure,
