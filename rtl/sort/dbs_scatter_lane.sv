@@ -73,6 +73,8 @@ module dbs_scatter_lane
   localparam int LINE_W = LINE_BYTES * SYM_W;
   localparam int OUT_BYTES = 8;
   localparam int OUT_W = OUT_BYTES * SYM_W;
+  localparam int COLUMNS = LINE_BYTES / OUT_BYTES;
+  localparam int SIZES = 4;
   localparam int OFFSET_W = BLK_W + 3;
   localparam int INDEX_W = OFFSET_W - LINE_SHIFT;
   localparam int START_W = LINE_SHIFT;
@@ -100,6 +102,7 @@ module dbs_scatter_lane
   logic   [      2:0] pass_r;
   logic               key_pass_r;
   logic   [      1:0] log_out_r;
+  logic   [SIZES-1:0] size_select_r;
   logic               count_next_r;
   logic   [BLK_W-1:0] rec_total_r;
   logic   [BLK_W-1:0] rec_count_r;
@@ -125,13 +128,17 @@ module dbs_scatter_lane
   assign log_in        = log_bytes({1'b0, i_pass} + 4'd1);
   assign read_len      = LEN_W'(i_quarter_count) << log_in;
 
+  // The four lanes load the same pass values. They are kept per lane, because
+  // merged flops would drive the record logic of all four lanes.
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      pass_r       <= i_pass;
-      key_pass_r   <= i_key_pass;
-      log_out_r    <= log_bytes({1'b0, i_pass});
-      count_next_r <= (i_pass != 3'd0);
-      rec_total_r  <= i_quarter_count;
+      pass_r        <= i_pass;
+      key_pass_r    <= i_key_pass;
+      log_out_r     <= log_bytes({1'b0, i_pass});
+      size_select_r <= SIZES'(1) << log_bytes({1'b0, i_pass});
+      count_next_r  <= (i_pass != 3'd0);
+      rec_total_r   <= i_quarter_count;
     end
   end
 
@@ -198,6 +205,7 @@ module dbs_scatter_lane
   logic [SYM_W-1:0] s1_digit;
   logic [SYM_W-1:0] s1_next;
   logic [OUT_W-1:0] s1_out;
+  logic [OUT_W-1:0] s1_pattern;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -223,13 +231,26 @@ module dbs_scatter_lane
     end
   end
 
+  // Records are placed by replication, because their offset is a multiple of
+  // their size, and the byte enables select the one copy that lands.
+  always_comb begin
+    for (int index = 0; index < OUT_BYTES; index++) begin
+      s1_pattern[index*SYM_W+:SYM_W] = '0;
+      for (int size = 0; size < SIZES; size++) begin
+        if (size_select_r[size]) begin
+          s1_pattern[index*SYM_W+:SYM_W] |= s1_out[(index&((1<<size)-1))*SYM_W+:SYM_W];
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 2: slot from the pointer table
   // ---------------------------------------------------------------------------
   logic                        s2_valid_r;
   logic       [     SYM_W-1:0] s2_digit_r;
   logic       [     SYM_W-1:0] s2_next_r;
-  logic       [     OUT_W-1:0] s2_out_r;
+  logic       [     OUT_W-1:0] s2_pattern_r;
   logic                        s2_mark_r;
   ptr_entry_t                  s2_entry;
   ptr_entry_t                  s2_entry_nxt;
@@ -261,10 +282,10 @@ module dbs_scatter_lane
   end
 
   always_ff @(posedge i_clk) begin
-    s2_digit_r <= s1_digit;
-    s2_next_r  <= s1_next;
-    s2_out_r   <= s1_out;
-    s2_mark_r  <= s1_mark_r;
+    s2_digit_r   <= s1_digit;
+    s2_next_r    <= s1_next;
+    s2_pattern_r <= s1_pattern;
+    s2_mark_r    <= s1_mark_r;
   end
 
   // The table returns the old entry when the previous record of the same
@@ -290,12 +311,10 @@ module dbs_scatter_lane
   // Stage 3: write combining and next-digit count
   // ---------------------------------------------------------------------------
   logic [     SYM_W-1:0] s3_next_r;
-  logic [     OUT_W-1:0] s3_out_r;
   logic                  s3_mark_r;
   logic                  s3_complete_r;
   logic                  s3_inside_r;
-  logic [  OFFSET_W-1:0] s3_offset;
-  logic [   START_W-1:0] s3_line_offset;
+  logic [   INDEX_W-1:0] s3_index;
   logic [    LINE_W-1:0] s3_line_data;
   logic [LINE_BYTES-1:0] s3_line_be_r;
   logic [     LANES-1:0] s3_quarter;
@@ -313,25 +332,32 @@ module dbs_scatter_lane
     s3_entry_r    <= s2_entry;
     s3_written_r  <= s2_entry_nxt;
     s3_next_r     <= s2_next_r;
-    s3_out_r      <= s2_out_r;
     s3_mark_r     <= s2_mark_r;
     s3_complete_r <= s2_complete;
     s3_inside_r   <= s2_inside;
     s3_line_be_r  <= s2_line_be;
   end
 
-  assign s3_offset      = OFFSET_W'(s3_entry_r.ptr) << log_out_r;
-  assign s3_line_offset = s3_offset[START_W-1:0];
+  assign s3_index = INDEX_W'((OFFSET_W'(s3_entry_r.ptr) << log_out_r) >> LINE_SHIFT);
 
-  // Records are placed by replication, because their offset is a multiple of
-  // their size, and the byte enables select the one copy that lands.
+  // Each 64-bit macro column of the line RAM gets its own copy of the pattern,
+  // so every flop drives the two macro rows of one column. The copies are kept
+  // because synthesis would otherwise merge them into one net of 32 loads, and
+  // the array is packed because an unpacked one becomes a memory that loses
+  // the attribute.
+  logic [COLUMNS-1:0][OUT_W-1:0] s3_column_r;
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    for (int column = 0; column < COLUMNS; column++) begin
+      s3_column_r[column] <= s2_pattern_r;
+    end
+  end
+
   always_comb begin
-    case (log_out_r)
-      2'd0:    s3_line_data = {(LINE_BYTES / 1) {s3_out_r[1*SYM_W-1:0]}};
-      2'd1:    s3_line_data = {(LINE_BYTES / 2) {s3_out_r[2*SYM_W-1:0]}};
-      2'd2:    s3_line_data = {(LINE_BYTES / 4) {s3_out_r[4*SYM_W-1:0]}};
-      default: s3_line_data = {(LINE_BYTES / 8) {s3_out_r[8*SYM_W-1:0]}};
-    endcase
+    for (int column = 0; column < COLUMNS; column++) begin
+      s3_line_data[column*OUT_W+:OUT_W] = s3_column_r[column];
+    end
   end
 
   always_comb begin
@@ -434,13 +460,12 @@ module dbs_scatter_lane
   // ---------------------------------------------------------------------------
   // Line read stage: full lines and swept partial lines
   // ---------------------------------------------------------------------------
-  logic               lr_valid_r;
-  logic               lr_sweep_r;
-  logic [ LINE_W-1:0] lr_merge_data_r;
-  logic [START_W-1:0] lr_offset_r;
-  logic [ LINE_W-1:0] lr_merge_bits;
-  logic [INDEX_W-1:0] lr_index_r;
-  logic [START_W-1:0] lr_start_r;
+  logic                  lr_valid_r;
+  logic                  lr_sweep_r;
+  logic [     OUT_W-1:0] lr_pattern_r;
+  logic [LINE_BYTES-1:0] lr_be_r;
+  logic [   INDEX_W-1:0] lr_index_r;
+  logic [   START_W-1:0] lr_start_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -451,11 +476,11 @@ module dbs_scatter_lane
   end
 
   always_ff @(posedge i_clk) begin
-    lr_sweep_r      <= !s3_valid_r;
-    lr_merge_data_r <= s3_line_data;
-    lr_offset_r     <= s3_line_offset;
-    lr_index_r      <= s3_offset[OFFSET_W-1:LINE_SHIFT];
-    lr_start_r      <= s3_entry_r.start;
+    lr_sweep_r   <= !s3_valid_r;
+    lr_pattern_r <= s3_column_r[0];
+    lr_be_r      <= s3_line_be_r;
+    lr_index_r   <= s3_index;
+    lr_start_r   <= s3_entry_r.start;
   end
 
   ptr_entry_t                sweep_entry;
@@ -480,9 +505,15 @@ module dbs_scatter_lane
   logic [LINE_BYTES-1:0] lr_sweep_strb;
   logic [           1:0] sweep_last_beat;
 
-  assign lr_merge_bits = ((LINE_W'(1) << (LINE_W'(SYM_W) << log_out_r)) - LINE_W'(1)) <<
-      {lr_offset_r, 3'b000};
-  assign lr_merged = (wc_rd_data & ~lr_merge_bits) | (lr_merge_data_r & lr_merge_bits);
+  // A completed line is read in the cycle of its last write, so the RAM returns
+  // it without that record, which is merged here under its byte enables.
+  always_comb begin
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      lr_merged[index*SYM_W+:SYM_W] = lr_be_r[index] ?
+          lr_pattern_r[(index%OUT_BYTES)*SYM_W+:SYM_W] : wc_rd_data[index*SYM_W+:SYM_W];
+    end
+  end
+
   assign lr_full_strb = ~((LINE_BYTES'(1) << lr_start_r) - LINE_BYTES'(1));
   assign lr_sweep_strb = ((LINE_BYTES'(1) << sweep_end) - LINE_BYTES'(1)) &
       ~((LINE_BYTES'(1) << sweep_entry.start) - LINE_BYTES'(1));
