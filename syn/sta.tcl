@@ -405,6 +405,7 @@ if {[llength $reset_ports] == 0} {
   puts $out "  These paths are left out of sections 1, 3 and 4 because the"
   puts $out "  reset net is buffered in placement."
 }
+puts $out ""
 puts $out "6. Area"
 set area_units {}
 foreach key $area_keys {
