@@ -153,3 +153,106 @@ four jobs are between the queue and the completion ring at once.
 The register file passes the configuration (csr_cfg_t) to the queue and the
 scheduler and receives the status (csr_status_t), the interrupt events and, for
 the error registers, the ring index of each job context.
+
+5. Synthesis
+============
+
+5.1 Line writes of the scatter lane
+-----------------------------------
+
+Each scatter lane gathers its records in a line RAM (u_wc_ram) of 256 lines of
+128 bytes, one line per bucket. A record of 1, 2, 4 or 8 bytes lands at an
+offset that is a multiple of its size, so stage 1 repeats it over 8 bytes and
+the byte enables of stage 3 select the copy that is written. In the ASAP7 build
+the line RAM is tiled from 32 fakeregfile_128x64 macros, in two rows of 16
+columns of 64 bits. Stage 3 holds one 64-bit copy of the repeated record for
+every column (s3_column_r), so each register bit drives the write-data pins of
+the two macros of its column and no logic lies between them.
+
+The copies, and the pass registers that the four lanes load with equal values,
+carry the keep attribute. Without it Yosys merges identical registers, and one
+register bit would drive 32 macro pins, or one set of pass registers the record
+logic of all four lanes. A line that a record completes is read in the cycle of that record's
+write, and the RAM returns it without the record. The line read stage merges
+the record back in from one 64-bit copy under the registered byte enables
+(lr_be_r).
+
+5.2 Results
+-----------
+
+The whole design meets the 2,780 ps clock at the slow corner in synthesis, with
+the figures of the following table (make synth, top dbs_top). The netlist is
+timed before placement, so no net carries more buffers than ABC inserts.
+
+.. table:: Synthesis of dbs_top
+
+   =========================  ==============================================
+   Figure                     Value
+   =========================  ==============================================
+   Worst setup slack          +460.8 ps (i_s_axil_wstrb to u_csr)
+   Failing endpoints          0 of 125,939
+   Total negative slack       0 ps
+   Standard cells             547,264
+   Registers                  92,005
+   Standard cell area         75,120.81 um2
+   Macros                     354 fakeregfile_128x64
+   Macro area                 97,416.55 um2
+   Total area                 172,537.36 um2
+   =========================  ==============================================
+
+The worst path inside the sort engine has +991.8 ps, and a scatter lane
+synthesized on its own (make synth SYNTH_TOP=dbs_scatter_lane) has +562.2 ps,
+at one of its ports.
+
+5.3 Area by unit
+----------------
+
+Cells, registers, area and macros of each unit of dbs_top are given in the
+following table, from section 6 of the make synth report. A cell that ABC maps
+has no hierarchical name and is charged to the unit of the first register or
+macro that its output drives.
+
+.. table:: Area by unit
+
+   ======================  =========  =========  ===========  ======  ============
+   Unit                    Cells      Registers  Cells (um2)  Macros  Macros (um2)
+   ======================  =========  =========  ===========  ======  ============
+   u_sort_engine             160,911     25,858    21,637.94     338    93,013.54
+   u_mem_master              102,630     15,444    13,308.06      16     4,403.01
+   g_code[0].u_code_lane      57,956     10,271     8,184.42       0         0.00
+   g_code[1].u_code_lane      57,573     10,241     8,159.74       0         0.00
+   g_code[2].u_code_lane      58,244     10,239     8,190.88       0         0.00
+   g_code[3].u_code_lane      57,905     10,241     8,179.82       0         0.00
+   u_block_sched              21,004      4,093     3,116.49       0         0.00
+   u_stream_writer            19,246      3,838     2,779.21       0         0.00
+   u_job_queue                 9,134      1,433     1,218.26       0         0.00
+   u_csr                       2,599        347       341.43       0         0.00
+   dbs_top itself                 62          0         4.55       0         0.00
+   ======================  =========  =========  ===========  ======  ============
+
+The sort engine is the largest unit, with 338 of the 354 macros and 29% of the
+cell area. The four coding lanes together take 44% of the cell area and the
+memory master 18%. The parts of the sort engine are given in the following
+table.
+
+.. table:: Area of the sort engine
+
+   ===============================  =========  =========  ===========  ======  ============
+   Part                             Cells      Registers  Cells (um2)  Macros  Macros (um2)
+   ===============================  =========  =========  ===========  ======  ============
+   g_lane[0].u_scatter_lane            28,787      5,071     3,856.12      76    20,914.29
+   g_lane[1].u_scatter_lane            28,353      5,066     3,821.55      76    20,914.29
+   g_lane[2].u_scatter_lane            28,568      5,069     3,844.06      76    20,914.29
+   g_lane[3].u_scatter_lane            28,547      5,066     3,837.19      76    20,914.29
+   g_lane[0].u_key_former               8,516        871     1,085.89       0         0.00
+   g_lane[1].u_key_former               7,161        749       916.73       0         0.00
+   g_lane[2].u_key_former               6,862        749       899.25       0         0.00
+   g_lane[3].u_key_former               6,899        749       899.88       0         0.00
+   u_ctrl                              12,025      1,780     1,784.77       2       550.38
+   16 histogram sections (total)        5,193        688       692.52      32     8,806.08
+   ===============================  =========  =========  ===========  ======  ============
+
+Each scatter lane holds 76 macros: 32 for its line RAM, 42 for its flush FIFO
+and 2 for its pointer table. The four lanes hold 86% of the macro area of the
+design, and 1,024 of each lane's registers are the column copies of section
+5.1.
