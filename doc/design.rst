@@ -382,7 +382,7 @@ timed before placement, so no net carries more buffers than ABC inserts.
    =========================  ==============================================
 
 The worst path inside the sort engine has +991.8 ps, and a scatter lane
-synthesized on its own (make synth SYNTH_TOP=dbs_scatter_lane) has +562.2 ps,
+synthesized on its own (make synth SYNTH_TOP=dbs_scatter_lane) has +552.4 ps,
 at one of its ports.
 
 7.3 Area by unit
