@@ -186,17 +186,18 @@ and the transform time is
   T(n, k) = T_pre + T_hist + sum over m = 0 to k-1 of T_pass(m).
 
 The tail covers the writes that are still open when the lanes have taken their
-last record. A lane writes every 128-byte line as one burst, and every burst
-holds at least one of its records, so a lane writes at most c lines in a pass.
-After its last record it also has at most 512 lines to write: the 256 complete
-lines its flush FIFO can hold and one partial line for each of its 256 buckets.
-Each line is given four cycles whatever its length. A complete line takes four
-write beats, and a short line still occupies one of the 64 outstanding write
+last record. The bound counts bursts. A line can be written as several bursts,
+one for each bucket that has bytes in it, but every burst holds at least one of
+the lane's records, so a lane issues at most c bursts in a pass. After its last
+record it also has at most 512 bursts to issue: the 256 complete lines its
+flush FIFO can hold and one partial line for each of its 256 buckets. Each
+burst is given four cycles whatever its length. A complete line takes four
+write beats, and a short burst still occupies one of the 64 outstanding write
 bursts for the response round trip of about 205 cycles, which allows one burst
 every 3.2 cycles. The four lanes share the write port and the outstanding
-bursts, so every line a lane may write adds 16 cycles. The record size does not
-shorten the bound, because a line can hold a single record at any record size.
-The fixed 512 cycles cover the sweep of the 256 buckets at one per cycle, the
+bursts, so every burst a lane may issue adds 16 cycles. The record size does
+not shorten the bound, because a burst can hold a single record at any record
+size. The fixed 512 cycles cover the sweep of the 256 buckets at one per cycle, the
 200-cycle response latency of the last burst and 56 cycles of pipeline margin.
 From c = 512 (n of 2,045 bytes and more) the tail is 8,704 cycles.
 
