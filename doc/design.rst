@@ -144,6 +144,28 @@ scheduler returns exactly one completion (cmpl_t) per job, in the same order,
 after every write of the job has its response. The queue holds a completion
 while the completion ring is full.
 
+The scheduler starts the sort of a block as soon as the sort engine has
+returned the block before it and the block's slot is free, and it starts the
+coding of a block as soon as the block is sorted and the coding lanes have
+returned the block before it. Both conditions for the sort of block j+1 and the
+coding of block j hold once block j is sorted and block j-1 has been copied, so
+the two run side by side. A job of N blocks therefore takes at most
+
+  T_job = T_0 + sum over j = 0 to N-1 of (S_j + C_j + X_j)
+          - sum over j = 1 to N-1 of min(S_j, C_(j-1))
+
+cycles from the write of DQ_PROD to the write response of its completion. S_j
+and C_j are the transform and coding times of block j, as reported in
+SORT_CYCLES and CODE_CYCLES. X_j is the time from the coding result of block j
+to the write response of its block header, which covers the copy of
+substreams 1 to 3 through the two read slots of the copy stream. T_0 =
+4 · L + 1,024 cycles, with L the memory latency, covers the descriptor fetch,
+the stream header, the end marker and the completion, one round trip each, and
+the handshakes between units. A scheduler that ran the sort of a block only
+after the coding of the block before it would exceed the bound by the last sum.
+The top-level tests throughput and throughput_two check the bound on four
+16 KiB blocks, and make test-throughput on four 1 MiB blocks.
+
 The queue passes an abort to the scheduler as the job context of a job that it
 has handed over and whose completion it has not received. The scheduler ignores
 an abort for a job whose completion is due. i_halt_abort aborts every job in the

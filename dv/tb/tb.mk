@@ -15,8 +15,8 @@ TB_TESTS      ?= smoke reviewer \
                  slverr decerr fatal abort halt invalid overflow regs reset_first reset_traffic \
                  slot_reuse invariants transform_time coder_rate \
                  many_small_after_large mixed_block_sizes completion_ring_full scratch_exact \
-                 ring_races abort_states timing_spread
-TB_TESTS_TWO  ?= two_inst
+                 ring_races abort_states timing_spread throughput
+TB_TESTS_TWO  ?= two_inst throughput_two
 
 TB_DUT        := -f $(TB_RTL_F)
 
@@ -24,7 +24,8 @@ TB_SV         := dv/bfm/dbs_axi_mem.sv dv/bfm/dbs_axi_checker.sv dv/bfm/dbs_axil
                  dv/bfm/dbs_axil_master.sv dv/tb/tb_top.sv
 TB_C          := dv/bfm/dbs_axi_mem.c dv/tb/tb_util.c dv/model/dbs_model.c dv/model/dbs_gen.c \
                  dv/model/dbs_model_dpi.c
-TB_DEPS       := $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh dv/tb/tests/tb_review_tests.svh dv/model/dbs_model_dpi.svh \
+TB_DEPS       := $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh dv/tb/tests/tb_review_tests.svh \
+                 dv/tb/tests/tb_perf_tests.svh dv/model/dbs_model_dpi.svh \
                  dv/bfm/dbs_axi_mem.h dv/model/dbs_model.h $(wildcard rtl/*/*.sv rtl/*/*/*.sv) \
                  $(wildcard $(TB_RTL_F))
 
@@ -78,3 +79,25 @@ test-top: $(addprefix $(TB_BUILD)/logs/,$(addsuffix .result,$(TB_TESTS) $(TB_TES
 	echo "top: $$pass passed, $$fail failed"; test $$fail -eq 0
 
 tb-force:
+
+# -----------------------------------------------------------------------------
+# Long runs outside CI
+# -----------------------------------------------------------------------------
+# Four 1 MiB blocks per instance, 4 MiB blocks of the text and log set at
+# order 6, and one 16 MiB block of text and one of zero bytes. Each runs for
+# one to several hours.
+TB_LONG_TIMEOUT ?= 28800
+
+.PHONY: test-throughput test-ratio-top test-max-block
+
+test-throughput:
+	$(MAKE) test-top TB_TESTS=throughput_mib TB_TESTS_TWO=throughput_two_mib \
+	  TB_TIMEOUT=$(TB_LONG_TIMEOUT)
+
+test-ratio-top: $(MODEL_BUILD_DIR)/dbs_cli
+	$(MAKE) test-top TB_TESTS="ratio_text ratio_log" TB_TESTS_TWO= TB_TIMEOUT=$(TB_LONG_TIMEOUT)
+	$(MODEL_PYTHON) dv/scripts/ratio_top.py --cli $(MODEL_BUILD_DIR)/dbs_cli \
+	  --work $(TB_BUILD)/ratio $(TB_BUILD)/logs/ratio_text.log $(TB_BUILD)/logs/ratio_log.log
+
+test-max-block:
+	$(MAKE) test-top TB_TESTS="max_block max_block_zero" TB_TESTS_TWO= TB_TIMEOUT=$(TB_LONG_TIMEOUT)

@@ -1365,6 +1365,7 @@ module tb_top;
   // ---------------------------------------------------------------------------
   `include "tb_tests.svh"
   `include "tb_review_tests.svh"
+  `include "tb_perf_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1401,7 +1402,7 @@ module tb_top;
     if ($test$plusargs("axi_log")) u_mem.set_log(1'b1);
 
     reset_all(16);
-    if (!known_test(test_name)) begin
+    if (!known_test(test_name) && !known_perf_test(test_name)) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
     end
