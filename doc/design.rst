@@ -162,9 +162,9 @@ substreams 1 to 3 through the two read slots of the copy stream. T_0 =
 4 · L + 1,024 cycles, with L the memory latency, covers the descriptor fetch,
 the stream header, the end marker and the completion, one round trip each, and
 the handshakes between units. A scheduler that ran the sort of a block only
-after the coding of the block before it would exceed the bound by the last sum.
-The top-level tests throughput and throughput_two check the bound on four
-16 KiB blocks, and make test-throughput on four 1 MiB blocks.
+after the coding of the block before it would exceed the bound by about the
+last sum. The top-level tests throughput and throughput_two check the bound on
+four 16 KiB blocks, and make test-throughput checks it on four 1 MiB blocks.
 
 The queue passes an abort to the scheduler as the job context of a job that it
 has handed over and whose completion it has not received. The scheduler ignores
