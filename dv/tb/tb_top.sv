@@ -1369,6 +1369,7 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_review_tests.svh"
   `include "tb_closure_tests.svh"
+  `include "tb_perf_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1405,7 +1406,8 @@ module tb_top;
     if ($test$plusargs("axi_log")) u_mem.set_log(1'b1);
 
     reset_all(16);
-    if (!known_test(test_name) && !known_closure_test(test_name)) begin
+    if (!known_test(test_name) && !known_closure_test(test_name) && !known_perf_test(test_name))
+    begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
     end
