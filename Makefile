@@ -18,6 +18,20 @@ YOSYS        ?= yosys
 # Yosys's abc can hang on a long TMPDIR
 export TMPDIR := /tmp
 
+# Coverage counting in the test builds. It is on when the coverage target is
+# named, or with COVERAGE=1, and every test run then writes its own data file
+# for make coverage. A change of the setting rebuilds the tests.
+COVERAGE        ?= $(if $(filter coverage,$(MAKECMDGOALS)),1,0)
+COVERAGE_DAT    ?= $(BUILD)/coverage/dat
+COVERAGE_FLAG   := $(BUILD)/coverage.flag
+COVERAGE_VFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user \
+                   formal/coverage_scope.vlt)
+coverage_file    = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COVERAGE_DAT)/$(1).dat)
+export COVERAGE
+
+# Parallel C++ compile inside each Verilator build
+VERILATOR_JOBS  ?= $(JOBS)
+
 .PHONY: all lint lint-verilator lint-slang elab test help
 
 all: lint test elab
@@ -26,10 +40,20 @@ help:
 	@echo "make lint      Verilator -Wall and slang on each shipped build"
 	@echo "make elab      Yosys structural checks of the whole design"
 	@echo "make test      unit and top-level tests"
-	@echo "make ratio     compressed size against bz2 level 9"
+	@echo "make coverage  line, branch and cover point coverage of rtl/"
+	@echo "make test-top-perf, test-sort-perf, ratio   measurements (outside CI)"
 	@echo "make synth     ASAP7 synthesis and timing (outside CI)"
 	@echo "make pnr       ASAP7 layout, unit by unit (outside CI)"
 	@echo "make mutants   mutant campaign"
+
+# The flag file is rewritten only when the setting changes, so that only then
+# the builds that depend on it are redone
+$(COVERAGE_FLAG): coverage-force
+	@mkdir -p $(@D)
+	@[ "$$(cat $@ 2>/dev/null)" = "$(COVERAGE)" ] || echo "$(COVERAGE)" > $@
+
+.PHONY: coverage-force
+coverage-force:
 
 # -----------------------------------------------------------------------------
 # Lint

@@ -1,39 +1,44 @@
 #!/usr/bin/env python3
 # =============================================================================
 # coverage_report.py
-# Merged line and branch coverage of the RTL
+# Waivers and limits on the merged RTL coverage
 # =============================================================================
-"""Merges the Verilator coverage files of the runs, writes the annotated
-sources and the summary, and fails below the minimum or on a missing run."""
+"""Merges the runs' data with verilator_coverage, drops the waived points,
+reads verilator_coverage's summary and checks it against the minimum, the
+waiver reasons and the test plan's cover points."""
 
 import argparse
-import collections
-import glob
 import os
 import re
 import subprocess
 import sys
 
 RTL_PREFIX = "rtl/"
-KINDS = ("line", "branch")
+COVER_FILE = "dbs_cover_bind.sv"
+# One point per source place: the hierarchy and the parameter set are left
+# out, so the instances of a module count once
+PLACE_FIELDS = ("f", "l", "n", "t", "o", "S")
 
 
-def read_points(path):
-    """Yields (fields, count) for every point of one coverage file."""
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        for text in handle:
-            if not text.startswith("C '"):
-                continue
-            key, _, count = text.rstrip("\n").rpartition(" ")
-            fields = {}
-            for item in key[3:-1].split("\x01"):
-                if "\x02" in item:
-                    name, _, value = item.partition("\x02")
-                    fields[name] = value
-            yield fields, int(count)
+def parse_point(text):
+    key, _, count = text.rstrip("\n").rpartition(" ")
+    fields = {}
+    for item in key[3:-1].split("\x01"):
+        if "\x02" in item:
+            name, _, value = item.partition("\x02")
+            fields[name] = value
+    return fields, int(count)
 
 
-def read_waivers(path):
+def place_point(fields, count):
+    fields = dict(fields, f=os.path.relpath(os.path.abspath(fields.get("f", ""))))
+    kept = [(name, fields[name]) for name in PLACE_FIELDS if name in fields]
+    module = os.path.splitext(os.path.basename(fields["f"]))[0]
+    kept.append(("page", f"v_{fields.get('t', '')}/{module}"))
+    return "C '" + "".join(f"\x01{name}\x02{value}" for name, value in kept) + f"' {count}\n", fields
+
+
+def read_waivers(path, problems):
     waivers = []
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, 1):
@@ -42,31 +47,30 @@ def read_waivers(path):
                 continue
             parts = [part.strip() for part in text.split("|")]
             if len(parts) != 3 or not all(parts):
-                sys.exit(f"coverage: waiver line {number} needs file | fragment | reason")
-            waivers.append({"file": parts[0], "fragment": parts[1], "reason": parts[2],
-                            "line": number, "points": 0})
+                problems.append(f"waiver line {number} needs file | fragment | reason")
+                continue
+            waivers.append({"file": parts[0], "fragment": parts[1], "line": number,
+                            "points": 0, "span": None})
     return waivers
 
 
-def source_line(cache, path, line):
+def source_lines(cache, path):
     if path not in cache:
         try:
             with open(path, encoding="utf-8", errors="replace") as handle:
                 cache[path] = handle.read().split("\n")
         except OSError:
             cache[path] = []
-    lines = cache[path]
-    return lines[line - 1] if 0 < line <= len(lines) else ""
+    return cache[path]
 
 
-def function_span(cache, path, fragment):
+def function_span(lines, fragment):
     """A fragment "function NAME" stands for the lines of that function."""
     match = re.fullmatch(r"function\s+(\w+)", fragment)
     if not match:
         return None
-    source_line(cache, path, 1)
     start = None
-    for number, text in enumerate(cache[path], 1):
+    for number, text in enumerate(lines, 1):
         if start is None and re.search(r"\bfunction\b.*\b" + match.group(1) + r"\s*\(", text):
             start = number
         elif start is not None and re.search(r"\bendfunction\b", text):
@@ -74,172 +78,135 @@ def function_span(cache, path, fragment):
     return (0, -1)
 
 
+def waived(waivers, cache, path, line):
+    hit = False
+    for waiver in waivers:
+        if waiver["file"] != path:
+            continue
+        lines = source_lines(cache, path)
+        if waiver["span"] is None:
+            waiver["span"] = function_span(lines, waiver["fragment"]) or ()
+        span = waiver["span"]
+        text = lines[line - 1] if 0 < line <= len(lines) else ""
+        if (span and span[0] <= line <= span[1]) or (not span and waiver["fragment"] in text):
+            waiver["points"] += 1
+            hit = True
+    return hit
+
+
+def summary(path):
+    result = subprocess.run(["verilator_coverage", "--report", "summary", path],
+                            capture_output=True, text=True, check=True)
+    figures = {}
+    for text in result.stdout.splitlines():
+        match = re.fullmatch(r"\s*(\w+)\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)", text)
+        if match:
+            figures[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    return result.stdout, figures
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
+    parser.add_argument("--dat", required=True)
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--minimum", type=float, required=True)
-    parser.add_argument("--top", default="1")
     parser.add_argument("--filelist", default="rtl/dbs_top.f")
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
-
-    data_dir = os.path.join(args.build, "dat")
     problems = []
-    run_lines = []
+    os.makedirs(args.build, exist_ok=True)
 
-    # Runs and their data files
-    data_files = []
-    for done in args.runs:
-        name = os.path.basename(done)[:-len(".done")]
-        try:
-            with open(done, encoding="utf-8") as handle:
-                status = handle.read().strip()
-        except OSError:
-            status = f"{name}: not run"
-        if name == "top":
-            files = sorted(glob.glob(os.path.join(data_dir, "top_*.dat")))
+    # Data of every run
+    data = []
+    for run in args.runs:
+        path = os.path.join(args.dat, run + ".dat")
+        if os.path.exists(path) and os.path.getsize(path) > 0:
+            data.append(path)
         else:
-            files = [path for path in [os.path.join(data_dir, name + ".dat")] if os.path.exists(path)]
-        log = os.path.join(data_dir, name + ".log")
-        result = ""
-        if os.path.exists(log):
-            with open(log, encoding="utf-8", errors="replace") as handle:
-                summary = [text.strip() for text in handle
-                           if re.fullmatch(r"\S+: \d+ passed, \d+ failed", text.strip())]
-            result = summary[-1] if summary else "no result line"
-        run_lines.append(f"{status:<34} {len(files):>3} data files   {result}")
-        if not files:
-            problems.append(f"{name} left no coverage data (see {log})")
-        data_files.extend(files)
-
-    if not data_files:
-        print("coverage: no coverage data at all")
+            problems.append(f"run {run} left no coverage data")
+    if not data:
+        print("coverage: no coverage data at all, FAIL")
         return 1
-
-    # Merge, annotate
     merged = os.path.join(args.build, "merged.dat")
-    subprocess.run(["verilator_coverage", "--write", merged] + data_files, check=True,
-                   stdout=subprocess.DEVNULL)
-    subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.build, "annotated"),
-                    "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--write", merged] + data, check=True)
 
-    # Points of the RTL, one per source place over all instances and builds
-    points = collections.defaultdict(int)
-    covers = collections.defaultdict(int)
-    for fields, count in read_points(merged):
-        kind = fields.get("t", "")
-        path = fields.get("f", "")
-        if kind == "user" and os.path.basename(path) == "dbs_cover_bind.sv":
-            covers[fields.get("o", "?")] += count
-            continue
-        if kind not in KINDS or not path.startswith(RTL_PREFIX):
-            continue
-        key = (path, int(fields.get("l", 0)), fields.get("n", ""), kind, fields.get("o", ""))
-        points[key] += count
-
-    waivers = read_waivers(args.waivers)
+    # Source places of the RTL, without the waived ones
+    waivers = read_waivers(args.waivers, problems)
     cache = {}
-    waived = set()
-    for waiver in waivers:
-        waiver["span"] = function_span(cache, waiver["file"], waiver["fragment"])
-    for key in points:
-        text = source_line(cache, key[0], key[1])
-        for waiver in waivers:
-            if waiver["file"] != key[0]:
+    covers = {}
+    files = set()
+    rtl = os.path.join(args.build, "rtl.dat")
+    with open(merged, encoding="utf-8", errors="replace") as source, \
+            open(rtl, "w", encoding="utf-8") as target:
+        for text in source:
+            if not text.startswith("C '"):
+                target.write(text)
                 continue
-            span = waiver["span"]
-            if (span and span[0] <= key[1] <= span[1]) or (not span and waiver["fragment"] in text):
-                waiver["points"] += 1
-                waived.add(key)
+            fields, count = parse_point(text)
+            point, fields = place_point(fields, count)
+            if fields.get("t") == "user" and os.path.basename(fields["f"]) == COVER_FILE:
+                name = fields.get("o", "?")
+                covers[name] = covers.get(name, 0) + count
+                continue
+            if fields.get("t") not in ("line", "branch") or not fields["f"].startswith(RTL_PREFIX):
+                continue
+            files.add(fields["f"])
+            if not waived(waivers, cache, fields["f"], int(fields.get("l", 0))):
+                target.write(point)
     for waiver in waivers:
         if waiver["points"] == 0:
             problems.append(f"waiver line {waiver['line']} matches no point: {waiver['fragment']}")
 
-    # Totals
-    per_file = collections.defaultdict(lambda: {kind: [0, 0] for kind in KINDS})
-    missed = []
-    for key, count in sorted(points.items()):
-        if key in waived:
-            continue
-        entry = per_file[key[0]][key[3]]
-        entry[1] += 1
-        if count > 0:
-            entry[0] += 1
-        else:
-            missed.append(f"{key[0]}:{key[1]} {key[3]} {key[4]}")
     # A file of the engine without any point was never simulated
     with open(args.filelist, encoding="utf-8") as handle:
-        listed = [text.strip() for text in handle
-                  if text.strip().startswith(RTL_PREFIX) and text.strip().endswith(".sv")
-                  and not text.strip().startswith(RTL_PREFIX + "pkg/")]
-    unmeasured = [path for path in listed if path not in per_file]
-    for path in unmeasured:
-        problems.append(f"{path} has no coverage data, so it was not simulated by these runs")
-    total = {kind: [sum(per_file[path][kind][0] for path in per_file),
-                    sum(per_file[path][kind][1] for path in per_file)] for kind in KINDS}
+        listed = [text.strip() for text in handle if re.fullmatch(r"rtl/(?!pkg/)\S+\.sv", text.strip())]
+    for path in listed:
+        if path not in files:
+            problems.append(f"{path} has no coverage data, so no run simulated it")
 
-    if args.top == "1":
-        for name in sorted(covers):
-            if covers[name] == 0:
-                problems.append(f"cover point {name} was not hit")
-        if not covers:
-            problems.append("no cover point was recorded")
+    # Figures from verilator_coverage
+    report, figures = summary(rtl)
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.build, "annotated"),
+                    "--annotate-min", "1", rtl], check=True, stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--write-info", os.path.join(args.build, "rtl.info"), rtl],
+                   check=True)
+    percent = {}
+    for kind in ("line", "branch"):
+        if kind not in figures or figures[kind][1] == 0:
+            problems.append(f"verilator_coverage reported no {kind} figure")
+            percent[kind] = 0.0
+        else:
+            percent[kind] = 100.0 * figures[kind][0] / figures[kind][1]
+            if percent[kind] < args.minimum:
+                problems.append(f"{kind} coverage {percent[kind]:.1f}% is below {args.minimum:g}%")
 
-    def percent(pair):
-        return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
+    # Cover points of the test plan
+    if not covers:
+        problems.append("no cover point of the test plan was recorded")
+    for name in sorted(covers):
+        if covers[name] == 0:
+            problems.append(f"cover point {name} was not hit")
 
-    out = []
-    out.append("Coverage of rtl/ from Verilator line and branch points")
-    out.append("")
-    out.append("Runs")
-    out.extend("  " + text for text in run_lines)
-    if args.top != "1":
-        out.append("  top-level testbench not included (COVERAGE_TOP=0)")
-    out.append("")
-    out.append(f"  {'File':<46} {'Lines':<19} {'Branches':<19}")
-    for path in sorted(per_file):
-        line, branch = per_file[path]["line"], per_file[path]["branch"]
-        out.append(f"  {path:<46} {line[0]:>5}/{line[1]:<5} {percent(line):6.1f}%"
-                   f" {branch[0]:>5}/{branch[1]:<5} {percent(branch):6.1f}%")
-    out.append("")
-    out.append(f"  Waived points: {len(waived)} by {len(waivers)} waivers")
-    for waiver in waivers:
-        out.append(f"    {waiver['file']} | {waiver['fragment']}: {waiver['points']} points")
+    out = [f"Runs: {len(data)} of {len(args.runs)} with data", "", report.rstrip(), ""]
+    out.append(f"Waived points: {sum(waiver['points'] for waiver in waivers)} "
+               f"by {len(waivers)} waivers")
     out.append("")
     out.append("Cover points of the test plan")
-    if covers:
-        for name in sorted(covers):
-            out.append(f"  {name:<40} {'hit' if covers[name] else 'MISSED':<7} {covers[name]}")
-    else:
-        out.append("  none recorded (the top-level testbench did not run with the bind file)")
+    for name in sorted(covers):
+        out.append(f"  {name:<40} {'hit' if covers[name] else 'MISSED':<7} {covers[name]}")
     out.append("")
-    out.append("Uncovered points")
-    out.extend("  " + text for text in missed)
-    out.append("")
-    for problem in problems:
-        out.append("problem: " + problem)
-
-    line_pct, branch_pct = percent(total["line"]), percent(total["branch"])
-    ok = not problems and line_pct >= args.minimum and branch_pct >= args.minimum
-    verdict = (f"coverage: line {line_pct:.1f}% ({total['line'][0]}/{total['line'][1]}), "
-               f"branch {branch_pct:.1f}% ({total['branch'][0]}/{total['branch'][1]}), "
-               f"minimum {args.minimum:g}%, {'PASS' if ok else 'FAIL'}")
-    out.append(verdict)
-
+    out.extend("problem: " + problem for problem in problems)
+    verdict = "PASS" if not problems else "FAIL"
+    out.append(f"coverage: line {percent['line']:.1f}% ({figures.get('line', (0, 0))[0]}/"
+               f"{figures.get('line', (0, 0))[1]}), branch {percent['branch']:.1f}% "
+               f"({figures.get('branch', (0, 0))[0]}/{figures.get('branch', (0, 0))[1]}), "
+               f"minimum {args.minimum:g}%, {verdict}")
     with open(os.path.join(args.build, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(out) + "\n")
-    listing = False
-    for text in out:
-        if text == "Uncovered points":
-            print(f"Uncovered points: {len(missed)}, listed in {args.build}/summary.txt")
-            listing = True
-        elif listing and text.startswith("  "):
-            continue
-        else:
-            listing = False
-            print(text)
-    return 0 if ok else 1
+    print("\n".join(out))
+    print(f"Uncovered lines are marked in {args.build}/annotated")
+    return 0 if not problems else 1
 
 
 if __name__ == "__main__":

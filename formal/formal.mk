@@ -8,16 +8,8 @@ FORMAL_JOBS     ?= dbs_fifo dbs_skid dbs_rr_arb dbs_mem_write dbs_mem_read dbs_r
 FORMAL_TIMEOUT  ?= 900
 FORMAL_PKG      := $(FORMAL_BUILD)/pkg/dbs_pkg.sv
 
-COVERAGE_BUILD  ?= build/coverage
-COVERAGE_DAT    := $(COVERAGE_BUILD)/dat
+COVERAGE_BUILD  ?= $(BUILD)/coverage
 COVERAGE_MIN    ?= 90
-COVERAGE_TOP    ?= 1
-COVERAGE_TESTS  ?=
-COVERAGE_REAL   := $(shell command -v verilator)
-COVERAGE_ENV    := PATH=$(abspath $(COVERAGE_BUILD)/bin):$$PATH \
-                   DBS_REAL_VERILATOR=$(COVERAGE_REAL)
-COVERAGE_SORT   := 0 1 2 3 4 5 6 7 8 9 10
-COVERAGE_CODE   := range_coder code_lane
 
 .PHONY: formal coverage formal-force
 
@@ -82,82 +74,25 @@ formal-force:
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
+# Every run of the suite, as the name of its data file and the target that
+# makes it. The report uses the data that make test left, and runs again only
+# the targets whose data is missing.
+COVERAGE_RUNS := $(foreach test,$(COMMON_TESTS) dbs_ram_asap7,common_$(test):test-common-$(test)) \
+                 mem:test-mem sched:test-sched \
+                 $(foreach test,$(CODE_TESTS),code_$(test):test-code) \
+                 $(foreach group,$(SORT_GROUPS),sort_g$(group):$(SORT_BUILD)/group$(group).log) \
+                 $(foreach test,$(TB_TESTS) $(TB_TESTS_TWO),top_$(test):$(TB_LOGS)/$(test).result)
 
-# The testbench rules are run as they are, with their build folders moved
-# under build/coverage and Verilator replaced on PATH by a wrapper that adds
-# line, branch and cover point counting. Each run names its own data file.
-$(COVERAGE_BUILD)/bin/verilator: formal/coverage_verilator.sh
-	@mkdir -p $(@D) $(COVERAGE_DAT)
-	cp $< $@
-	chmod +x $@
-
-COVERAGE_UNITS := $(addprefix $(COVERAGE_DAT)/common_,$(addsuffix .done,$(COMMON_TESTS) dbs_ram_asap7)) \
-                  $(COVERAGE_DAT)/mem.done $(COVERAGE_DAT)/sched.done \
-                  $(addprefix $(COVERAGE_DAT)/code_,$(addsuffix .done,$(COVERAGE_CODE))) \
-                  $(addprefix $(COVERAGE_DAT)/sort_,$(addsuffix .done,$(COVERAGE_SORT)))
-
-# A failing test still leaves its data, so the test result is written down
-# and the run goes on. A build that fails leaves no data and fails later.
-$(COVERAGE_DAT)/common_%.done: $(COVERAGE_BUILD)/bin/verilator formal-force
-	@rm -f $(COVERAGE_DAT)/common_$*.dat
-	@$(COVERAGE_ENV) $(MAKE) --no-print-directory test-common-$* \
-	  COMMON_OUT=$(COVERAGE_BUILD)/common \
-	  'COMMON_SEED=$(COMMON_SEED) +verilator+coverage+file+$(COVERAGE_DAT)/common_$*.dat' \
-	  > $(COVERAGE_DAT)/common_$*.log 2>&1 && rc=0 || rc=$$?; echo "common_$*: exit $$rc" > $@
-
-$(COVERAGE_DAT)/mem.done: $(COVERAGE_BUILD)/bin/verilator formal-force
-	@rm -f $(COVERAGE_DAT)/mem.dat
-	@$(COVERAGE_ENV) $(MAKE) --no-print-directory test-mem MEM_BUILD=$(COVERAGE_BUILD)/mem \
-	  'MEM_SEED=$(MEM_SEED) +verilator+coverage+file+$(COVERAGE_DAT)/mem.dat' \
-	  > $(COVERAGE_DAT)/mem.log 2>&1 && rc=0 || rc=$$?; echo "mem: exit $$rc" > $@
-
-$(COVERAGE_DAT)/sched.done: $(COVERAGE_BUILD)/bin/verilator formal-force
-	@rm -f $(COVERAGE_DAT)/sched.dat
-	@$(COVERAGE_ENV) $(MAKE) --no-print-directory test-sched SCHED_BUILD=$(COVERAGE_BUILD)/sched \
-	  'SCHED_ARGS=$(SCHED_ARGS) +verilator+coverage+file+$(COVERAGE_DAT)/sched.dat' \
-	  > $(COVERAGE_DAT)/sched.log 2>&1 && rc=0 || rc=$$?; echo "sched: exit $$rc" > $@
-
-# The code and sort rules run their simulations without an arguments
-# variable, so their binaries are built by their own rules and run here with
-# the same arguments. The builds go one at a time, because they share object
-# folders.
-$(COVERAGE_DAT)/code_build.done: $(COVERAGE_BUILD)/bin/verilator formal-force
-	-$(foreach test,$(COVERAGE_CODE),$(COVERAGE_ENV) $(MAKE) --no-print-directory \
-	  $(COVERAGE_BUILD)/code/$(test)/Vtb_dbs_$(test) BUILD=$(COVERAGE_BUILD) &&) true
-	@touch $@
-
-$(COVERAGE_DAT)/code_%.done: $(COVERAGE_DAT)/code_build.done
-	@rm -f $(COVERAGE_DAT)/code_$*.dat
-	@$(COVERAGE_BUILD)/code/$*/Vtb_dbs_$* +verilator+coverage+file+$(COVERAGE_DAT)/code_$*.dat \
-	  > $(COVERAGE_DAT)/code_$*.log 2>&1 && rc=0 || rc=$$?; echo "code_$*: exit $$rc" > $@
-
-$(COVERAGE_DAT)/sort_build.done: $(COVERAGE_BUILD)/bin/verilator formal-force
-	-$(COVERAGE_ENV) $(MAKE) --no-print-directory $(COVERAGE_BUILD)/sort/obj/Vtb_sort \
-	  BUILD=$(COVERAGE_BUILD)
-	@touch $@
-
-$(COVERAGE_DAT)/sort_%.done: $(COVERAGE_DAT)/sort_build.done
-	@rm -f $(COVERAGE_DAT)/sort_$*.dat
-	@$(COVERAGE_BUILD)/sort/obj/Vtb_sort +group=$* +verilator+rand+reset+2 \
-	  +verilator+seed+$$(( $* + 1 )) +verilator+coverage+file+$(COVERAGE_DAT)/sort_$*.dat \
-	  > $(COVERAGE_DAT)/sort_$*.log 2>&1 && rc=0 || rc=$$?; echo "sort_$*: exit $$rc" > $@
-
-# The top-level testbench gets the cover points of the test plan bound in.
-# COVERAGE_TESTS can name a subset of its tests.
-$(COVERAGE_DAT)/top.done: $(COVERAGE_BUILD)/bin/verilator formal/dbs_cover_bind.sv formal-force
-	@rm -f $(COVERAGE_DAT)/top_*.dat
-	@$(COVERAGE_ENV) DBS_COVER_FILES=$(abspath formal/dbs_cover_bind.sv) \
-	  $(MAKE) --no-print-directory -k test-top TB_BUILD=$(COVERAGE_BUILD)/tb \
-	  $(if $(COVERAGE_TESTS),'TB_TESTS=$(COVERAGE_TESTS)') \
-	  'TB_ARGS=$(TB_ARGS) +verilator+coverage+file+$(COVERAGE_DAT)/top_$$*.dat' \
-	  > $(COVERAGE_DAT)/top.log 2>&1 && rc=0 || rc=$$?; echo "top: exit $$rc" > $@
-
-ifeq ($(COVERAGE_TOP),1)
-COVERAGE_RUNS := $(COVERAGE_UNITS) $(COVERAGE_DAT)/top.done
-else
-COVERAGE_RUNS := $(COVERAGE_UNITS)
-endif
-
-coverage: $(COVERAGE_RUNS)
-	python3 formal/coverage_report.py --build $(COVERAGE_BUILD) --waivers formal/coverage_waivers.txt \
-	  --minimum $(COVERAGE_MIN) --top $(COVERAGE_TOP) $(COVERAGE_RUNS)
+coverage: $(if $(filter test,$(MAKECMDGOALS)),test)
+	@mkdir -p $(COVERAGE_BUILD)
+	@rc=0; missing=$$(for run in $(COVERAGE_RUNS); do \
+	  [ -s $(COVERAGE_DAT)/$${run%%:*}.dat ] || echo $${run#*:}; done | sort -u); \
+	if [ -n "$$missing" ]; then \
+	  echo "coverage: running" $$missing; \
+	  $(MAKE) --no-print-directory -k COVERAGE=1 $$missing || rc=$$?; \
+	fi; \
+	python3 formal/coverage_report.py --build $(COVERAGE_BUILD) --dat $(COVERAGE_DAT) \
+	  --waivers formal/coverage_waivers.txt --minimum $(COVERAGE_MIN) \
+	  $(foreach run,$(COVERAGE_RUNS),$(firstword $(subst :, ,$(run)))) || rc=1; \
+	if [ $$rc -ne 0 ]; then echo "coverage: FAIL"; fi; \
+	exit $$rc

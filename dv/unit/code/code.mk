@@ -13,7 +13,7 @@ CODE_OBJ      := $(MODEL_BUILD_DIR)/dbs_model.o $(MODEL_BUILD_DIR)/dbs_gen.o \
                  $(CODE_BUILD)/tb_code_dpi.o
 CODE_VFLAGS   := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
                  -Wno-BLKSEQ -Wno-INITIALDLY -Wno-UNUSEDPARAM \
-                 -Wno-WIDTHEXPAND -O2 -j $(JOBS) rtl/lint.vlt
+                 -Wno-WIDTHEXPAND -O2 -j $(VERILATOR_JOBS) rtl/lint.vlt $(COVERAGE_VFLAGS)
 CODE_TESTS    := range_coder code_lane
 
 .PHONY: test-code lint-code
@@ -23,22 +23,25 @@ $(CODE_BUILD)/tb_code_dpi.o: dv/unit/code/tb_code_dpi.c $(MODEL_HEADERS)
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_SRC_DIR) -c -o $@ $<
 
-$(CODE_BUILD)/range_coder/Vtb_dbs_range_coder: $(CODE_RTL) dv/unit/code/tb_dbs_range_coder.sv $(CODE_OBJ)
+$(CODE_BUILD)/range_coder/Vtb_dbs_range_coder: $(CODE_RTL) dv/unit/code/tb_dbs_range_coder.sv $(CODE_OBJ) \
+                                                 $(COVERAGE_FLAG)
 	$(VERILATOR) $(CODE_VFLAGS) --top-module tb_dbs_range_coder -Mdir $(CODE_BUILD)/range_coder \
 	  $(CODE_RTL) dv/unit/code/tb_dbs_range_coder.sv $(abspath $(CODE_OBJ)) >$(CODE_BUILD)/range_coder.build.log 2>&1 \
 	  || (tail -40 $(CODE_BUILD)/range_coder.build.log; exit 1)
 
-$(CODE_BUILD)/code_lane/Vtb_dbs_code_lane: $(CODE_RTL) dv/unit/code/tb_dbs_code_lane.sv $(CODE_OBJ)
+$(CODE_BUILD)/code_lane/Vtb_dbs_code_lane: $(CODE_RTL) dv/unit/code/tb_dbs_code_lane.sv $(CODE_OBJ) \
+                                             $(COVERAGE_FLAG)
 	$(VERILATOR) $(CODE_VFLAGS) --top-module tb_dbs_code_lane -Mdir $(CODE_BUILD)/code_lane \
 	  $(CODE_RTL) dv/unit/code/tb_dbs_code_lane.sv $(abspath $(CODE_OBJ)) >$(CODE_BUILD)/code_lane.build.log 2>&1 \
 	  || (tail -40 $(CODE_BUILD)/code_lane.build.log; exit 1)
 
 # Each testbench ends with "<name>: N passed, N failed"; a missing line is a failure
 test-code: $(CODE_BUILD)/range_coder/Vtb_dbs_range_coder $(CODE_BUILD)/code_lane/Vtb_dbs_code_lane
-	@pass=0; fail=0; \
+	@mkdir -p $(COVERAGE_DAT); pass=0; fail=0; \
 	for t in $(CODE_TESTS); do \
 	  log=$(CODE_BUILD)/$$t.log; \
-	  $(CODE_BUILD)/$$t/Vtb_dbs_$$t >$$log 2>&1 || true; \
+	  rm -f $(COVERAGE_DAT)/code_$$t.dat; \
+	  $(CODE_BUILD)/$$t/Vtb_dbs_$$t $(call coverage_file,code_$$t) >$$log 2>&1 || true; \
 	  grep -E "^(pass|FAIL|ERROR|     )|%Error|Assertion failed" $$log || true; \
 	  line=$$(grep -E "^$$t: [0-9]+ passed, [0-9]+ failed$$" $$log | tail -1); \
 	  if [ -z "$$line" ] || grep -qE "%Error|Assertion failed" $$log; then \

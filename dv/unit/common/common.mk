@@ -6,13 +6,14 @@
 COMMON_RTL       := $(sort $(wildcard rtl/common/*.sv))
 COMMON_MODELS    := $(sort $(wildcard rtl/common/asap7/*.sv))
 COMMON_TB_DIR    := dv/unit/common
-COMMON_OUT       := build/common
+COMMON_OUT       := $(BUILD)/common
 COMMON_SEED      ?= 1
 COMMON_TESTS     := dbs_ram dbs_fifo dbs_skid dbs_rr_arb dbs_crc32c dbs_crc32c_combine \
                     dbs_beat_unpack
 COMMON_TOPS      := dbs_ram_1r1w dbs_ram_1rw dbs_fifo dbs_skid dbs_rr_arb dbs_crc32c \
                     dbs_crc32c_combine dbs_beat_unpack
-COMMON_VERILATE  := verilator --binary --assert -Wall -Wno-fatal -j 0 -Irtl/common
+COMMON_VERILATE  := $(VERILATOR) --binary --assert -Wall -Wno-fatal -j $(VERILATOR_JOBS) -Irtl/common \
+                    $(COVERAGE_VFLAGS)
 COMMON_LINT      := verilator --lint-only -Wall -Irtl/common
 
 .PHONY: test-common lint-common test-common-dbs_ram_asap7 lint-common-asap7
@@ -26,22 +27,26 @@ COMMON_LINT      := verilator --lint-only -Wall -Irtl/common
 test-common: $(addprefix test-common-,$(COMMON_TESTS)) test-common-dbs_ram_asap7
 
 test-common-%:
-	@mkdir -p $(COMMON_OUT)/$*
+	@mkdir -p $(COMMON_OUT)/$* $(COVERAGE_DAT)
+	@rm -f $(COVERAGE_DAT)/common_$*.dat
 	$(COMMON_VERILATE) --top-module tb_$* -Mdir $(COMMON_OUT)/$* -o sim \
 	  $(COMMON_TB_DIR)/tb_$*.sv $(COMMON_RTL) > $(COMMON_OUT)/$*/build.log 2>&1 \
 	  || (cat $(COMMON_OUT)/$*/build.log; false)
-	$(COMMON_OUT)/$*/sim +verilator+seed+$(COMMON_SEED) > $(COMMON_OUT)/$*/run.log 2>&1 \
+	$(COMMON_OUT)/$*/sim +verilator+seed+$(COMMON_SEED) $(call coverage_file,common_$*) \
+	  > $(COMMON_OUT)/$*/run.log 2>&1 \
 	  || (cat $(COMMON_OUT)/$*/run.log; false)
 	@grep -E '^$*: [1-9][0-9]* passed, 0 failed$$' $(COMMON_OUT)/$*/run.log
 
 # The same RAM bench on the ASAP7 macro mapping and its simulation models
 test-common-dbs_ram_asap7:
-	@mkdir -p $(COMMON_OUT)/dbs_ram_asap7
+	@mkdir -p $(COMMON_OUT)/dbs_ram_asap7 $(COVERAGE_DAT)
+	@rm -f $(COVERAGE_DAT)/common_dbs_ram_asap7.dat
 	$(COMMON_VERILATE) -DDBS_ASAP7 --top-module tb_dbs_ram -Mdir $(COMMON_OUT)/dbs_ram_asap7 \
 	  -o sim $(COMMON_TB_DIR)/tb_dbs_ram.sv $(COMMON_RTL) $(COMMON_MODELS) \
 	  > $(COMMON_OUT)/dbs_ram_asap7/build.log 2>&1 \
 	  || (cat $(COMMON_OUT)/dbs_ram_asap7/build.log; false)
 	$(COMMON_OUT)/dbs_ram_asap7/sim +verilator+seed+$(COMMON_SEED) \
+	  $(call coverage_file,common_dbs_ram_asap7) \
 	  > $(COMMON_OUT)/dbs_ram_asap7/run.log 2>&1 \
 	  || (cat $(COMMON_OUT)/dbs_ram_asap7/run.log; false)
 	@grep -E '^dbs_ram_asap7: [1-9][0-9]* passed, 0 failed$$' $(COMMON_OUT)/dbs_ram_asap7/run.log

@@ -3,7 +3,7 @@
 # Memory master unit test and lint
 # =============================================================================
 
-MEM_BUILD := build/mem
+MEM_BUILD := $(BUILD)/mem
 MEM_SEED  ?= 1
 MEM_RTL   := rtl/pkg/dbs_pkg.sv \
              rtl/common/dbs_ram_1r1w.sv \
@@ -19,13 +19,15 @@ MEM_RTL   := rtl/pkg/dbs_pkg.sv \
 
 # RAM contents and unreset flops start random, so nothing may depend on them
 test-mem:
-	mkdir -p $(MEM_BUILD)
-	verilator --binary --timing --assert -Wall -Wno-fatal rtl/lint.vlt \
-	  -x-assign unique -x-initial unique --timescale 1ns/1ps -j 0 \
+	mkdir -p $(MEM_BUILD) $(COVERAGE_DAT)
+	@rm -f $(COVERAGE_DAT)/mem.dat
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal rtl/lint.vlt $(COVERAGE_VFLAGS) \
+	  -x-assign unique -x-initial unique --timescale 1ns/1ps -j $(VERILATOR_JOBS) \
 	  --top-module tb_mem -Mdir $(MEM_BUILD)/obj -o Vtb_mem \
 	  $(MEM_RTL) dv/unit/mem/tb_mem.sv > $(MEM_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(MEM_BUILD)/build.log; echo "mem: 0 passed, 1 failed"; exit 1; }
 	$(MEM_BUILD)/obj/Vtb_mem +verilator+rand+reset+2 +verilator+seed+$(MEM_SEED) +verilator+quiet \
+	  $(call coverage_file,mem) \
 	  > $(MEM_BUILD)/test.log 2>&1 || true
 	@grep -vE '^mem: ' $(MEM_BUILD)/test.log || true
 	@if grep -qE '^mem: [0-9]+ passed, [0-9]+ failed$$' $(MEM_BUILD)/test.log; then \

@@ -3,7 +3,7 @@
 # Block scheduler and stream writer unit test
 # =============================================================================
 
-SCHED_BUILD := build/sched
+SCHED_BUILD := $(BUILD)/sched
 SCHED_RTL   := rtl/pkg/dbs_pkg.sv \
                rtl/common/dbs_ram_1r1w.sv \
                rtl/common/dbs_fifo.sv \
@@ -25,12 +25,14 @@ SCHED_TB    := dv/unit/sched/tb_sched_pkg.sv \
 # result line is the last line of the run, and the target fails unless it
 # reports no failure.
 test-sched:
-	mkdir -p $(SCHED_BUILD)
-	verilator --binary -j 0 --timing --assert -Wall -Wno-fatal rtl/lint.vlt \
+	mkdir -p $(SCHED_BUILD) $(COVERAGE_DAT)
+	@rm -f $(COVERAGE_DAT)/sched.dat
+	$(VERILATOR) --binary -j $(VERILATOR_JOBS) --timing --assert -Wall -Wno-fatal rtl/lint.vlt \
+	  $(COVERAGE_VFLAGS) \
 	  -Wno-BLKSEQ -Wno-UNUSEDSIGNAL \
 	  --top-module tb_sched -Mdir $(SCHED_BUILD)/obj -o tb_sched \
 	  $(SCHED_RTL) $(SCHED_TB) > $(SCHED_BUILD)/build.log 2>&1 || \
 	  { cat $(SCHED_BUILD)/build.log; exit 1; }
-	@$(SCHED_BUILD)/obj/tb_sched +verilator+quiet $(SCHED_ARGS) | \
+	@$(SCHED_BUILD)/obj/tb_sched +verilator+quiet $(SCHED_ARGS) $(call coverage_file,sched) | \
 	  grep -v 'Verilog $$finish$$' | tee $(SCHED_BUILD)/run.log
 	@tail -n 1 $(SCHED_BUILD)/run.log | grep -q '^sched: [0-9]* passed, 0 failed$$'

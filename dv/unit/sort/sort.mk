@@ -13,7 +13,8 @@ SORT_TB      := dv/unit/sort/tb_sort_mem.sv dv/unit/sort/tb_sort.sv
 SORT_C       := dv/model/dbs_model.c dv/model/dbs_gen.c dv/unit/sort/tb_sort_dpi.c
 SORT_CFLAGS  := -O2 -Idv/model -I$(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 SORT_VFLAGS  := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-                -Wno-BLKSEQ -Wno-UNUSEDPARAM -x-assign unique -x-initial unique -O2 -j $(JOBS)
+                -Wno-BLKSEQ -Wno-UNUSEDPARAM -x-assign unique -x-initial unique -O2 -j $(VERILATOR_JOBS) \
+                $(COVERAGE_VFLAGS)
 SORT_OBJ     := $(patsubst %.c,$(SORT_BUILD)/c/%.o,$(notdir $(SORT_C)))
 SORT_GROUPS  := 0 1 2 3 4 5 6 7 8 9 10
 SORT_SIM     := $(SORT_BUILD)/obj/Vtb_sort
@@ -25,7 +26,7 @@ $(SORT_BUILD)/c/%.o: $(SORT_C) dv/model/dbs_model.h dv/model/dbs_gen.h
 	@mkdir -p $(SORT_BUILD)/c
 	gcc $(SORT_CFLAGS) -c $(filter %/$*.c,$(SORT_C)) -o $@
 
-$(SORT_SIM): $(SORT_RTL) $(SORT_TB) $(SORT_OBJ)
+$(SORT_SIM): $(SORT_RTL) $(SORT_TB) $(SORT_OBJ) $(COVERAGE_FLAG)
 	@mkdir -p $(SORT_BUILD)
 	$(VERILATOR) $(SORT_VFLAGS) --top-module tb_sort -Mdir $(SORT_BUILD)/obj -o Vtb_sort \
 	  rtl/lint.vlt $(SORT_RTL) $(SORT_TB) $(abspath $(SORT_OBJ)) >$(SORT_BUILD)/build.log 2>&1 \
@@ -33,7 +34,10 @@ $(SORT_SIM): $(SORT_RTL) $(SORT_TB) $(SORT_OBJ)
 
 # Each group runs on its own; a group without its summary line counts as one failure
 $(SORT_BUILD)/group%.log: $(SORT_SIM) sort-force
-	$(SORT_SIM) +group=$* +verilator+rand+reset+2 +verilator+seed+$$(( $* + 1 )) >$@ 2>&1 || true
+	@mkdir -p $(COVERAGE_DAT)
+	@rm -f $(COVERAGE_DAT)/sort_g$*.dat
+	$(SORT_SIM) +group=$* +verilator+rand+reset+2 +verilator+seed+$$(( $* + 1 )) \
+	  $(call coverage_file,sort_g$*) >$@ 2>&1 || true
 
 test-sort: $(foreach group,$(SORT_GROUPS),$(SORT_BUILD)/group$(group).log)
 	@pass=0; fail=0; \
@@ -56,7 +60,8 @@ test-sort: $(foreach group,$(SORT_GROUPS),$(SORT_BUILD)/group$(group).log)
 # Runs 1 MiB blocks at orders 4 and 8 and a 16 MiB block at order 2, which take
 # about twenty minutes of one core
 test-sort-perf: $(SORT_SIM)
-	$(SORT_SIM) +group=11 +verilator+rand+reset+2 >$(SORT_BUILD)/perf.log 2>&1 || true
+	$(SORT_SIM) +group=11 +verilator+rand+reset+2 $(call coverage_file,sort_perf) \
+	  >$(SORT_BUILD)/perf.log 2>&1 || true
 	@grep -E "^(pass|FAIL|  )|%Error|Assertion failed" $(SORT_BUILD)/perf.log || true
 	@line=$$(grep -E "^sort_g11: [0-9]+ passed, [0-9]+ failed$$" $(SORT_BUILD)/perf.log | tail -1); \
 	if [ -z "$$line" ] || grep -qE "%Error|Assertion failed" $(SORT_BUILD)/perf.log; then \

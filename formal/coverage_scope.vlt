@@ -1,0 +1,8 @@
+// =============================================================================
+// coverage_scope.vlt
+// Coverage counted on the RTL only
+// =============================================================================
+
+`verilator_config
+
+coverage_off -file "*dv/*"
