@@ -674,15 +674,19 @@ module dbs_axi_mem #(
       bresp_q[p]      = b_list[p][pick].resp;
     end
 
-    // Ready for the next cycle, one write beat across ports
-    pick = w_turn;
-    for (int i = 0; i < PORTS; i++) begin
+    // Ready for the next cycle, one write beat across ports. A port held in
+    // reset takes no turn, so a lone engine sees the same ready as on a
+    // memory of one port.
+    pick = -1;
+    for (int i = 0; i < PORTS && pick < 0; i++) begin
       automatic int p = (w_turn + i) % PORTS;
-      if (i_rst_n[p] && i_wvalid[p]) begin
-        pick = p;
-        break;
-      end
+      if (i_rst_n[p] && i_wvalid[p]) pick = p;
     end
+    for (int i = 0; i < PORTS && pick < 0; i++) begin
+      automatic int p = (w_turn + i) % PORTS;
+      if (i_rst_n[p]) pick = p;
+    end
+    if (pick < 0) pick = w_turn;
     w_turn = (w_turn + 1) % PORTS;
     for (int p = 0; p < PORTS; p++) begin
       arready_q[p] = i_rst_n[p] && !chance(ar_stall_pct[p]);

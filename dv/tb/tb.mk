@@ -3,11 +3,13 @@
 # Top-level testbench build and test rules
 # =============================================================================
 
-TB_BUILD      ?= build/tb
+TB_BUILD      ?= $(BUILD)/tb
+TB_LOGS       ?= $(TB_BUILD)/logs
 TB_SEED       ?= 1
 TB_TIMEOUT    ?= 1800
 TB_ARGS       ?=
 TB_RTL_F      ?= rtl/dbs_top.f
+TB_OPT        ?= -O1
 
 TB_TESTS      ?= smoke reviewer \
                  short_k1 short_k2 short_k3 short_k4 short_k5 short_k6 short_k7 short_k8 \
@@ -18,63 +20,75 @@ TB_TESTS      ?= smoke reviewer \
                  ring_races abort_states timing_spread
 TB_TESTS_TWO  ?= two_inst
 
+# Measurement runs outside CI, with their own arguments
+TB_PERF_ARGS  := +tt_kib=1024 +spread_kib=64 +cr_kib=1024
+
 TB_DUT        := -f $(TB_RTL_F)
+TB_BIN        := $(TB_BUILD)/obj/Vtb_top
 
 TB_SV         := dv/bfm/dbs_axi_mem.sv dv/bfm/dbs_axi_checker.sv dv/bfm/dbs_axil_checker.sv \
                  dv/bfm/dbs_axil_master.sv dv/tb/tb_top.sv
 TB_C          := dv/bfm/dbs_axi_mem.c dv/tb/tb_util.c dv/model/dbs_model.c dv/model/dbs_gen.c \
                  dv/model/dbs_model_dpi.c
-TB_DEPS       := $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh dv/tb/tests/tb_review_tests.svh dv/model/dbs_model_dpi.svh \
-                 dv/bfm/dbs_axi_mem.h dv/model/dbs_model.h $(wildcard rtl/*/*.sv rtl/*/*/*.sv) \
-                 $(wildcard $(TB_RTL_F))
+TB_DEPS       := $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh dv/tb/tests/tb_review_tests.svh \
+                 dv/model/dbs_model_dpi.svh dv/bfm/dbs_axi_mem.h dv/model/dbs_model.h \
+                 $(wildcard rtl/*/*.sv rtl/*/*/*.sv) $(wildcard $(TB_RTL_F)) $(COVERAGE_FLAG)
 
-# X and initial values are random, and RAM models start random too
+# X and initial values are random, and RAM models start random too. The model
+# is compiled at -O1, which takes about half the compile time of -O2 for a
+# few percent of simulation speed.
 TB_VFLAGS     := --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
                  --x-assign unique --x-initial unique --timescale 1ns/1ps \
-                 --top-module tb_top -Idv/model -Idv/tb/tests -j 8 \
-                 -CFLAGS "-O2 -I$(abspath dv/bfm) -I$(abspath dv/model)"
+                 --top-module tb_top -Idv/model -Idv/tb/tests -j $(VERILATOR_JOBS) \
+                 -CFLAGS "-I$(abspath dv/bfm) -I$(abspath dv/model)" \
+                 -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TB_OPT)" \
+                 $(COVERAGE_VFLAGS) $(if $(filter 1,$(COVERAGE)),formal/dbs_cover_bind.sv)
 TB_RUNFLAGS   = +seed=$(TB_SEED) +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 $(TB_ARGS)
-TB_FAILED     = echo "top: 0 passed, $(words $(TB_TESTS) $(TB_TESTS_TWO)) failed"; exit 1
 
-.PHONY: tb-build test-top tb-force
+.PHONY: tb-build test-top test-top-perf tb-force
 
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
-tb-build: $(TB_BUILD)/one/Vtb_top $(TB_BUILD)/two/Vtb_top
+# One binary holds two engines on one memory. The second runs only under +two.
+tb-build: $(TB_BIN)
 
-$(TB_BUILD)/one/Vtb_top: $(TB_DEPS)
+$(TB_BIN): $(TB_DEPS)
 	@mkdir -p $(@D)
-	verilator $(TB_VFLAGS) -Mdir $(@D) -o Vtb_top $(TB_DUT) $(TB_SV) $(abspath $(TB_C)) \
-	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; $(TB_FAILED); }
-
-$(TB_BUILD)/two/Vtb_top: $(TB_DEPS)
-	@mkdir -p $(@D)
-	verilator $(TB_VFLAGS) +define+DBS_TB_TWO -Mdir $(@D) -o Vtb_top $(TB_DUT) $(TB_SV) \
-	  $(abspath $(TB_C)) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; $(TB_FAILED); }
+	$(VERILATOR) $(TB_VFLAGS) -Mdir $(@D) -o Vtb_top $(TB_DUT) $(TB_SV) $(abspath $(TB_C)) \
+	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 # A run that ends without its own result line, crashes, stops on an assertion
-# or times out is written down as a failure.
-$(TB_BUILD)/logs/%.result: tb-force
-	@mkdir -p $(@D)
-	@rc=0; timeout $(TB_TIMEOUT) $(TB_BIN) +test=$* $(TB_RUNFLAGS) > $(@D)/$*.log 2>&1 || rc=$$?; \
+# or times out is written down as a failure. The result line ends with the
+# run's wall and CPU seconds.
+$(TB_LOGS)/%.result: $(TB_BIN) tb-force
+	@mkdir -p $(@D) $(COVERAGE_DAT)
+	@rm -f $(COVERAGE_DAT)/top_$*.dat
+	@rc=0; TIMEFORMAT='%0R %0U'; \
+	{ time timeout $(TB_TIMEOUT) $(TB_BIN) +test=$* $(TB_RUNFLAGS) $(TB_TEST_ARGS) \
+	  $(call coverage_file,top_$*) > $(@D)/$*.log 2>&1 || rc=$$?; } 2> $(@D)/$*.time; \
 	line=$$(grep -E '^(PASS|FAIL) $* ' $(@D)/$*.log | tail -n 1 || true); \
 	if [ $$rc -eq 124 ]; then line="FAIL $* seed=$(TB_SEED): time-out after $(TB_TIMEOUT) s"; \
 	elif [ -z "$$line" ]; then \
 	  line="FAIL $* seed=$(TB_SEED): no result line: $$(grep -m 1 -E '%Error|%Fatal|ERROR' $(@D)/$*.log || tail -n 1 $(@D)/$*.log || true)"; \
 	elif [ $$rc -ne 0 ]; then line="FAIL $* seed=$(TB_SEED): exit code $$rc after: $$line"; fi; \
+	read wall cpu < $(@D)/$*.time; line="$$line ($$wall s, cpu $$cpu s)"; \
 	echo "$$line" > $@; echo "$$line"
 
-$(addprefix $(TB_BUILD)/logs/,$(addsuffix .result,$(TB_TESTS))): TB_BIN = $(TB_BUILD)/one/Vtb_top
-$(addprefix $(TB_BUILD)/logs/,$(addsuffix .result,$(TB_TESTS))): $(TB_BUILD)/one/Vtb_top
-$(addprefix $(TB_BUILD)/logs/,$(addsuffix .result,$(TB_TESTS_TWO))): TB_BIN = $(TB_BUILD)/two/Vtb_top
-$(addprefix $(TB_BUILD)/logs/,$(addsuffix .result,$(TB_TESTS_TWO))): $(TB_BUILD)/two/Vtb_top
+$(addprefix $(TB_LOGS)/,$(addsuffix .result,$(TB_TESTS_TWO))): TB_TEST_ARGS = +two
 
-test-top: $(addprefix $(TB_BUILD)/logs/,$(addsuffix .result,$(TB_TESTS) $(TB_TESTS_TWO)))
+test-top: $(addprefix $(TB_LOGS)/,$(addsuffix .result,$(TB_TESTS) $(TB_TESTS_TWO)))
 	@pass=$$(cat $^ | grep -c '^PASS' || true); fail=$$(cat $^ | grep -vc '^PASS' || true); \
 	echo "top: $$pass passed, $$fail failed"; test $$fail -eq 0
+
+# Transform time and coder rate at 1 MiB, with logs of their own
+test-top-perf:
+	$(MAKE) --no-print-directory test-top TB_TESTS="transform_time coder_rate" TB_TESTS_TWO= \
+	  TB_ARGS="$(TB_ARGS) $(TB_PERF_ARGS)" TB_TIMEOUT=7200 \
+	  TB_LOGS=$(TB_BUILD)/perf COVERAGE_DAT=$(TB_BUILD)/perf
+	@grep -h '^RESULT' $(TB_BUILD)/perf/transform_time.log $(TB_BUILD)/perf/coder_rate.log
 
 tb-force:

@@ -11,11 +11,7 @@ module tb_top;
   // instance numbers are int arguments that index arrays of INST entries
   /* verilator lint_off UNUSEDSIGNAL */
 
-`ifdef DBS_TB_TWO
   localparam int INST = 2;
-`else
-  localparam int INST = 1;
-`endif
   localparam int ADDR_W = 48;
   localparam int ID_W = 4;
   localparam real HALF_PERIOD = 1.389;
@@ -107,6 +103,16 @@ module tb_top;
   logic            [INST-1:0] mem_rst_n = '0;
   longint unsigned            cycle;
 
+  // The second engine runs only under +two. Otherwise it is reset with its
+  // clock running and then its clock is stopped, so it costs no simulation
+  // time and one build serves every test.
+  int                         engines;
+  logic            [INST-1:0] engine_on;
+  logic            [INST-1:0] clk_on = '1;
+  logic            [INST-1:0] engine_clk;
+
+  assign engine_clk = {INST{clk}} & clk_on;
+
   initial begin
     clk   = 1'b0;
     cycle = 0;
@@ -186,7 +192,7 @@ module tb_top;
         .ADDR_W(ADDR_W),
         .ID_W  (ID_W)
     ) u_dut (
-        .i_clk           (clk),
+        .i_clk           (engine_clk[g]),
         .i_rst_n         (rst_n[g]),
         .i_s_axil_awvalid(s_awvalid[g]),
         .o_s_axil_awready(s_awready[g]),
@@ -525,7 +531,7 @@ module tb_top;
   endfunction
 
   task automatic finish_test();
-    for (int i = 0; i < INST; i++) begin
+    for (int i = 0; i < engines; i++) begin
       if (i == 0) begin
         g_inst[0].u_dut.u_axi_checker.report($sformatf("axi%0d", i));
         g_inst[0].u_dut.u_axil_checker.report($sformatf("axil%0d", i));
@@ -810,8 +816,8 @@ module tb_top;
     mem_rst_n = '0;
     repeat (cycles) @(posedge clk);
     @(negedge clk);
-    rst_n     = '1;
-    mem_rst_n = '1;
+    rst_n     = engine_on;
+    mem_rst_n = engine_on;
     @(posedge clk);
     for (int i = 0; i < INST; i++) forget_jobs(i);
     kick();
@@ -1379,6 +1385,8 @@ module tb_top;
     last_kick   = 0;
     verbose     = $test$plusargs("verbose");
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    engines   = $test$plusargs("two") ? 2 : 1;
+    engine_on = INST'((1 << engines) - 1);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if ($value$plusargs("watchdog=%d", limit)) watchdog_limit = limit;
     else watchdog_limit = 3_000_000;
@@ -1401,6 +1409,8 @@ module tb_top;
     if ($test$plusargs("axi_log")) u_mem.set_log(1'b1);
 
     reset_all(16);
+    @(negedge clk);
+    clk_on = engine_on;
     if (!known_test(test_name)) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();

@@ -830,6 +830,9 @@ endtask
 // transform_time: SORT_CYCLES against T(n, k), the 1.5 cycles per byte target
 // and the spread across data
 // -----------------------------------------------------------------------------
+// The sizes are 16 KiB unless +tt_kib and +spread_kib are given. The 1.5
+// cycles per byte target is checked only at 1 MiB and order 4, which make
+// test-top-perf runs.
 task automatic measure_transform(input int unsigned n, input int order, input int code,
                                  input int kind, output int unsigned cycles);
   job_t job;
@@ -864,9 +867,9 @@ task automatic test_transform_time();
   int kinds[4] = '{FILL_RANDOM, FILL_CONSTANT, FILL_RAMP, FILL_PERIODIC};
   real spread;
 
-  if (!$value$plusargs("tt_kib=%d", kib)) kib = 1024;
+  if (!$value$plusargs("tt_kib=%d", kib)) kib = 16;
   if (!$value$plusargs("tt_order=%d", order)) order = 4;
-  if (!$value$plusargs("spread_kib=%d", spread_kib)) spread_kib = 64;
+  if (!$value$plusargs("spread_kib=%d", spread_kib)) spread_kib = 16;
   if (watchdog_limit < 8 * 1024 * longint'(kib)) watchdog_limit = 8 * 1024 * longint'(kib);
   engine_init(0, $clog2((kib > spread_kib) ? kib : spread_kib));
 
@@ -896,14 +899,15 @@ task automatic test_transform_time();
 endtask
 
 // -----------------------------------------------------------------------------
-// coder_rate: CODE_CYCLES on text at order 4
+// coder_rate: CODE_CYCLES on text at order 4, 16 KiB unless +cr_kib is given
 // -----------------------------------------------------------------------------
 task automatic test_coder_rate();
   job_t job;
   int   kib;
   int   code;
   real  rate;
-  if (!$value$plusargs("cr_kib=%d", kib)) kib = 64;
+  if (!$value$plusargs("cr_kib=%d", kib)) kib = 16;
+  if (watchdog_limit < 8 * 1024 * longint'(kib)) watchdog_limit = 8 * 1024 * longint'(kib);
   code = $clog2(kib);
   engine_init(0, code);
   job = filled_job(0, kib * 1024, 4, code, 1'b0, FILL_TEXT);
@@ -945,8 +949,8 @@ endtask
 
 task automatic test_two_inst();
   job_t job;
-  if (INST < 2) begin
-    fail("two_inst needs the two-instance build (DBS_TB_TWO)");
+  if (engines < 2) begin
+    fail("two_inst needs the second engine (+two)");
     return;
   end
   engine_init(0, 4);
