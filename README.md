@@ -65,15 +65,40 @@ one AXI4-Lite register port and one interrupt, and it only compresses.
 
 ## Use
 
-The test commands of the repository, which CI runs in this order, are:
+The test command of the repository is the following sequence of make calls.
+CI runs it through `.ci/run`, with `-j` set to the number of cores, and prints
+the wall and CPU time of each call at the end.
 
 ```
-make lint test elab formal
+make lint
+make test COVERAGE=1
+make coverage
+make elab
+make formal
 make mutants
 ```
 
-Verilator 5.052, slang, Yosys with read_slang, Python 3 and a C compiler are
-needed. `.ci/run` checks them and installs the Debian packages that are missing.
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3 and a C
+compiler are needed. `.ci/run` checks them and installs the Debian packages
+that are missing.
+
+With COVERAGE=1 every Verilator test build counts lines, branches and the cover
+points of the test plan (formal/dbs_cover_bind.sv), and every test run writes
+its own data file to build/coverage/dat. The top-level tests share one build,
+in which the second engine is clocked only for the tests that use it. make
+coverage merges the data with verilator_coverage, runs again only the tests
+whose data is missing, and fails below 90% of the lines or of the branches of
+rtl/, on a waiver without a reason (formal/coverage_waivers.txt) or on a cover
+point that was not hit.
+
+The long measurements are kept out of CI and run by their own targets, which
+are listed in the following table.
+
+| Make target | Runs |
+|---|---|
+| `make test-top-perf` | transform_time at 1 MiB and order 4 with the spread at 64 KiB, and coder_rate at 1 MiB, at the top level |
+| `make test-sort-perf` | 1 MiB blocks at orders 4 and 8 and a 16 MiB block at order 2 on the sort engine |
+| `make ratio` | compressed size of the 4 MiB block set against bz2 level 9, on the model |
 
 ## Measured results
 
