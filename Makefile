@@ -88,7 +88,8 @@ include dv/tb/tb.mk
 include formal/formal.mk
 include syn/syn.mk
 
-TESTS ?= test-model test-common test-mem test-sort test-code test-sched test-top
+# The top-level build is the longest, so it goes first under make -j
+TESTS ?= test-top test-sort test-code test-sched test-mem test-common test-model
 
 test: $(TESTS)
 
