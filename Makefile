@@ -43,7 +43,8 @@ help:
 	@echo "make coverage  line, branch and cover point coverage of rtl/"
 	@echo "make test-top-perf, test-sort-perf, ratio   measurements (outside CI)"
 	@echo "make synth     ASAP7 synthesis and timing (outside CI)"
-	@echo "make pnr       ASAP7 layout, unit by unit (outside CI)"
+	@echo "make pnr       ASAP7 layout, unit by unit, and its report (outside CI)"
+	@echo "make pnr-report  table of the laid-out units, fails on any open check"
 	@echo "make mutants   mutant campaign"
 
 # The flag file is rewritten only when the setting changes, so that only then

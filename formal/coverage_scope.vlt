@@ -6,3 +6,4 @@
 `verilator_config
 
 coverage_off -file "*dv/*"
+coverage_off -file "*formal/*_sva.sv"
