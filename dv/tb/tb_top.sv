@@ -104,8 +104,8 @@ module tb_top;
   longint unsigned            cycle;
 
   // The second engine runs only under +two. Otherwise it is reset with its
-  // clock running and then its clock is stopped, so it costs no simulation
-  // time and one build serves every test.
+  // clock running, and its clock stops as reset ends, so it costs no
+  // simulation time and one build serves every test.
   int                         engines;
   logic            [INST-1:0] engine_on;
   logic            [INST-1:0] clk_on = '1;
@@ -818,6 +818,7 @@ module tb_top;
     @(negedge clk);
     rst_n     = engine_on;
     mem_rst_n = engine_on;
+    clk_on    = engine_on;
     @(posedge clk);
     for (int i = 0; i < INST; i++) forget_jobs(i);
     kick();
@@ -1413,8 +1414,6 @@ module tb_top;
     if ($test$plusargs("axi_log")) u_mem.set_log(1'b1);
 
     reset_all(16);
-    @(negedge clk);
-    clk_on = engine_on;
     if (!known_test(test_name) && !known_closure_test(test_name)) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
