@@ -321,7 +321,7 @@ task automatic test_throughput(input int default_kib, input int instances);
   longint unsigned last_done;
   longint unsigned total;
 
-  if (INST < instances) begin
+  if (engines < instances) begin
     fail($sformatf("%s needs the two-instance build (DBS_TB_TWO)", test_name));
     return;
   end

@@ -65,15 +65,40 @@ one AXI4-Lite register port and one interrupt, and it only compresses.
 
 ## Use
 
-The test commands of the repository, which CI runs in this order, are:
+The test command of the repository is the following sequence of make calls.
+CI runs it through `.ci/run`, with `-j` set to the number of cores, and prints
+the wall and CPU time of each call at the end.
 
 ```
-make lint test elab formal
+make lint
+make test COVERAGE=1
+make coverage
+make elab
+make formal
 make mutants
 ```
 
-Verilator 5.052, slang, Yosys with read_slang, Python 3 and a C compiler are
-needed. `.ci/run` checks them and installs the Debian packages that are missing.
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3 and a C
+compiler are needed. `.ci/run` checks them and installs the Debian packages
+that are missing.
+
+With COVERAGE=1 every Verilator test build counts lines, branches and the cover
+points of the test plan (formal/dbs_cover_bind.sv), and every test run writes
+its own data file to build/coverage/dat. The top-level tests share one build,
+in which the second engine is clocked only for the tests that use it. make
+coverage merges the data with verilator_coverage, runs again only the tests
+whose data is missing, and fails below 90% of the lines or of the branches of
+rtl/, on a waiver without a reason (formal/coverage_waivers.txt) or on a cover
+point that was not hit.
+
+The long measurements are kept out of CI and run by their own targets, which
+are listed in the following table.
+
+| Make target | Runs |
+|---|---|
+| `make test-top-perf` | transform_time at 1 MiB and order 4 with the spread at 64 KiB, and coder_rate at 1 MiB, at the top level |
+| `make test-sort-perf` | 1 MiB blocks at orders 4 and 8 and a 16 MiB block at order 2 on the sort engine |
+| `make ratio` | compressed size of the 4 MiB block set against bz2 level 9, on the model |
 
 ## Measured results
 
@@ -83,8 +108,9 @@ Results are given with the make target that measured them.
 |---|---|---|---|
 | Transform time, 1 MiB block, order 4, memory of 200-cycle latency | at most 1.5 cycles per byte | 1,151,745 cycles, 1.098 cycles per byte, equal to T(n, k) of the specification | `make test-sort-perf` |
 | Transform time spread across random, constant, ramp, periodic and text data, 64 KiB at orders 1, 4 and 8 | at most 2% | 0.000% (every block took exactly T(n, k)) | `make test-sort` |
-| Transform time spread at the top level, 64 KiB, order 4 | at most 2% | 0.000% | `make test-top` (transform_time) |
-| Coder throughput on the generated text at order 4, top level, 64 KiB | at least 0.5 bytes per cycle | 0.959 bytes per cycle | `make test-top` (coder_rate) |
+| Transform time at the top level, 1 MiB block, order 4 | at most 1.5 cycles per byte | 1,151,745 cycles, 1.098 cycles per byte, equal to T(n, k) | `make test-top-perf` (transform_time) |
+| Transform time spread at the top level, 64 KiB, order 4 | at most 2% | 0.000% | `make test-top-perf` (transform_time) |
+| Coder throughput on the generated text at order 4, top level, 1 MiB | at least 0.5 bytes per cycle | 1.012 bytes per cycle (1,036,165 cycles) | `make test-top-perf` (coder_rate) |
 | Compressed size at order 6, 4 MiB blocks, generated text and log set (8 MiB each) | at most 110% of bz2 level 9 | 94.45% | `make ratio` |
 | Decisions per input byte on the generated text, order 4 | none | 2.26 | `make ratio` |
 
