@@ -322,7 +322,7 @@ task automatic test_throughput(input int default_kib, input int instances);
   longint unsigned total;
 
   if (engines < instances) begin
-    fail($sformatf("%s needs the two-instance build (DBS_TB_TWO)", test_name));
+    fail($sformatf("%s needs the second engine (+two)", test_name));
     return;
   end
   if (!$value$plusargs("tp_kib=%d", kib)) kib = default_kib;

@@ -16,7 +16,7 @@ SORT_VFLAGS  := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -W
                 -Wno-BLKSEQ -Wno-UNUSEDPARAM -x-assign unique -x-initial unique -O2 -j $(VERILATOR_JOBS) \
                 $(COVERAGE_VFLAGS)
 SORT_OBJ     := $(patsubst %.c,$(SORT_BUILD)/c/%.o,$(notdir $(SORT_C)))
-SORT_GROUPS  := 0 1 2 3 4 5 6 7 8 9 10
+SORT_GROUPS  := 0 1 2 3 4 5 6 7 8 9 10 12
 SORT_SIM     := $(SORT_BUILD)/obj/Vtb_sort
 
 .PHONY: test-sort test-sort-perf lint-sort
