@@ -98,7 +98,7 @@ The findings of the architecture review are listed in the following table.
        (specification section 2.7).
      - test-top timing_spread at 1 KiB and 64 KiB for orders 1, 4 and 8 on
        random, constant, ramp and periodic data, test-sort at 64 KiB with text
-       data too, test-top transform_time
+       data too, test-top-perf transform_time
      - Run, passes (spread 0.000%, every block took T(n, k))
    * - R8
      - Text needs more than 2.2 decisions per byte. Two coding lanes give about
@@ -106,9 +106,9 @@ The findings of the architecture review are listed in the following table.
      - Major
      - Four coding lanes on the quarters of L, two read slots each, and the
        substream count in the block header.
-     - test-top coder_rate on text at order 4, decisions per byte from make
-       ratio
-     - Run, passes (0.959 bytes per cycle)
+     - test-top-perf coder_rate on text at order 4 (test-top runs it at
+       16 KiB), decisions per byte from make ratio
+     - Run, passes (1.012 bytes per cycle at 1 MiB)
    * - R9
      - The scratch formula ignored the 4 KiB rounding of each array, so small
        block sizes got overlapping arrays.
@@ -124,8 +124,10 @@ The findings of the architecture review are listed in the following table.
      - Minor
      - The record phase reads the pre-read window [Q(q), Q(q+1)+k) cyclically,
        replayed when n < k.
-     - test-sort and test-top short_k1 to short_k8 (blocks of 1 to 40 bytes
-       at every order)
+     - test-sort (group 12, short blocks against their exact transform
+       time), test-top short_k1 to short_k8 (blocks of 1 to 40 bytes at the
+       lane window edges at every order, every length with +short_all) and
+       short_blocks (blocks shorter than the order at orders 2, 3, 5 and 8)
      - Run, passes
 
 3. Second Reading
@@ -168,3 +170,43 @@ The cases of the second reading are listed in the following table.
 The reviewers also ran n = 10, k = 2 and x = "ababbabaab" through the lanes and
 passes of the plan and got L = "bbbababaaa" with primary index 4. That case is
 a directed test of the model, the sort engine and the top level.
+
+4. Review of the Pass Tail
+=========================
+
+The pass tail was later changed from a fixed 8,704 cycles to a count that
+follows the block size (specification section 2.7). A reviewer who had no part
+in the change worked it through with the requirements and the specification
+only. The finding is listed in the following table.
+
+.. list-table:: Review of the pass tail
+   :header-rows: 1
+   :widths: 5 30 8 27 20 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - T1
+     - The argument counted one write burst per 128-byte line. With n =
+       1,024, k = 1 and x[i] = i mod 256, line 0 of the output holds buckets
+       0 to 31 of all four lanes and is written as 128 one-byte bursts, so a
+       memory model or assertion built from the argument would reject legal
+       traffic.
+     - Minor
+     - The bound counts bursts. Every burst holds at least one of the lane's
+       records, so a lane issues at most c bursts, and the tail is unchanged.
+     - test-sort and test-top timing_spread with the ramp and short-period
+       patterns at 1 KiB, test-sort group 12
+     - Run, passes
+
+The reviewer could not show a fault in the bound under the memory of the
+requirements. Two risks that depend on the RTL were raised and are answered as
+follows. Reads of the wrapped context of a block shorter than its order are
+not late, because the sort engine measured every pass of blocks of 1 to
+16,384 bytes at every order with the tail removed and the tail always covered
+the remaining work (smallest margin 110 cycles at n = 4). Write traffic of the
+coding lanes and the copy is not counted in the tail and is listed in
+doc/known_issues.rst.

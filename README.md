@@ -102,28 +102,51 @@ are listed in the following table.
 
 ## Measured results
 
-Results are given with the make target that measured them.
+Results are given with the make target that measured them. Every target is the
+requirements' figure.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Transform time, 1 MiB block, order 4, memory of 200-cycle latency | at most 1.5 cycles per byte | 1,151,745 cycles, 1.098 cycles per byte, equal to T(n, k) of the specification | `make test-sort-perf` |
-| Transform time spread across random, constant, ramp, periodic and text data, 64 KiB at orders 1, 4 and 8 | at most 2% | 0.000% (every block took exactly T(n, k)) | `make test-sort` |
 | Transform time at the top level, 1 MiB block, order 4 | at most 1.5 cycles per byte | 1,151,745 cycles, 1.098 cycles per byte, equal to T(n, k) | `make test-top-perf` (transform_time) |
+| Transform time spread across random, constant, ramp, periodic and text data, 1 KiB and 64 KiB at orders 1, 4 and 8 | at most 2% | 0.000% (every block took exactly T(n, k)) | `make test-sort`, `make test-top` (timing_spread) |
 | Transform time spread at the top level, 64 KiB, order 4 | at most 2% | 0.000% | `make test-top-perf` (transform_time) |
 | Coder throughput on the generated text at order 4, top level, 1 MiB | at least 0.5 bytes per cycle | 1.012 bytes per cycle (1,036,165 cycles) | `make test-top-perf` (coder_rate) |
-| Compressed size at order 6, 4 MiB blocks, generated text and log set (8 MiB each) | at most 110% of bz2 level 9 | 94.45% | `make ratio` |
+| Compressed size at order 6, 4 MiB blocks, generated text and log set (8 MiB each), model | at most 110% of bz2 level 9 | 94.45% | `make ratio` |
+| Compressed size at order 6, one 4 MiB block each of the text and log set, RTL top level | at most 110% of bz2 level 9 | 94.39% (text 93.76%, log 95.61%), each stream equal to the model's | `make test-ratio-top` |
+| Whole-engine throughput, one job of four 1 MiB blocks of text, order 4 | job time within the overlap bound of doc/design.rst section 4 | 5,676,013 cycles against a bound of 5,786,040, 0.739 bytes per cycle | `make test-throughput` (throughput_mib) |
+| The same job on each of two instances sharing one memory model | job time within the bound per instance | 5,753,542 and 5,751,611 cycles, 0.729 bytes per cycle each, 1.458 together | `make test-throughput` (throughput_two_mib) |
+| Whole-engine overlap, four 16 KiB blocks, order 4, one and two instances | job time within the bound | 241,152 cycles against 247,378, two instances 241,750 and 242,245 | `make test-top` (throughput, throughput_two) |
+| One 16 MiB block of zero bytes at order 2, top level | transform time equal to T(n, k) | SORT_CYCLES 9,456,769 = T(n, k), job 13,653,105 cycles | `make test-max-block` (max_block_zero) |
 | Decisions per input byte on the generated text, order 4 | none | 2.26 | `make ratio` |
+| Worst setup slack of dbs_top in synthesis, slow corner | 2,780 ps clock | +460.8 ps, 0 of 125,939 endpoints failing | `make synth` |
+| Mutant table of 30 rows | every row killed, proved equivalent or waived (at most two) | 26 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
+| Line and branch coverage of rtl/, unit and top-level tests | at least 90% each, every cover point of the test plan hit | 99.1% of lines, 99.1% of branches, 10 of 10 cover points | `make coverage` |
 
-The compressed-size figure comes from the C reference model. The RTL's output is
-compared byte for byte with the model's stream for the same input and options in
-every top-level test, and every RTL stream is decoded back to its input by the
-model's decoder, so the figure holds for the RTL at the sizes that were
-simulated. A 4 MiB block was not simulated at the top level.
+The compressed size is checked at the top level as well as on the model. Every
+RTL stream of every top-level test is compared byte for byte with the model's
+stream for the same input and options, and decoded back to its input by the
+model's decoder. The 16 MiB block of text at order 2 (`make test-max-block`,
+max_block) was not run, because it needs about 38 million cycles. The top-level
+runs of 1 MiB and more were made on earlier revisions of the RTL, before the
+pass tail, the shared read requester and the scatter lane's write path were
+changed. The pass tail is unchanged for blocks of 2,045 bytes and more
+(`make test-sort-perf` was run again after that change), and the CI versions of
+these tests at 16 KiB pass on the current RTL with the same throughput figures.
 
-Synthesis of single units (`make synth SYNTH_TOP=dbs_range_coder`, and likewise
-for dbs_mtf_rle, dbs_key_former, dbs_scatter_lane and dbs_mem_master) meets
-2,780 ps at the slow corner with positive slack. The state of the whole design
-is given in doc/known_issues.rst.
+The transform time T(n, k) per input byte follows from specification section
+2.7. It is given in the following table, with the simulated sizes marked.
+
+| Block size | Order 1 | Order 4 | Order 8 | Simulated by |
+|---|---|---|---|---|
+| 1 KiB | 6.626 | 21.813 | 42.221 | `make test-sort` (group 7), `make test-top` (timing_spread), all three orders |
+| 64 KiB | 0.474 | 1.637 | 3.344 | `make test-sort` (groups 7 and 10), `make test-top` (timing_spread), all three orders |
+| 1 MiB | 0.323 | 1.098 | 2.289 | order 4 by `make test-sort-perf` and `make test-top-perf`, order 8 by `make test-sort-perf`, order 1 not simulated |
+| 16 MiB | 0.313 | 1.065 | 2.223 | not simulated at these orders (`make test-sort-perf` and `make test-max-block` run 16 MiB at order 2) |
+
+Synthesis of the whole design (`make synth`) meets 2,780 ps at the slow corner
+with no failing endpoint, and so does every unit synthesized on its own. Cells,
+registers, area and macros per unit are given in doc/design.rst section 7.
 
 ## Known issues
 
