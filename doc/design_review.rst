@@ -205,8 +205,8 @@ only. The finding is listed in the following table.
 The reviewer could not show a fault in the bound under the memory of the
 requirements. Two risks that depend on the RTL were raised and are answered as
 follows. Reads of the wrapped context of a block shorter than its order are
-not late, because the sort engine measured every pass of blocks of 1 to
-16,384 bytes at every order with the tail removed and the tail always covered
-the remaining work (smallest margin 110 cycles at n = 4). Write traffic of the
+not late. A run of blocks of 1 to 16,384 bytes at every order, on a copy of
+the design with the tail removed, found the tail covering the remaining work of
+every pass, with a smallest margin of 110 cycles at n = 4. Write traffic of the
 coding lanes and the copy is not counted in the tail and is listed in
 doc/known_issues.rst.
