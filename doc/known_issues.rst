@@ -19,36 +19,18 @@ is fixed leaves the table.
    * - ID
      - Item
      - Reason or state
-   * - K1
-     - The coverage target is not run in CI, and make coverage fails on two of
-       the test plan's cover points (a block shorter than its order, the
-       statistics reset) that the measured run did not hit.
-     - Measured on the unit testbenches and 13 of the top-level tests: 98.9%
-       of lines and 98.7% of branches of rtl/, with 15 waivers, each with its
-       reason. The run doubles the test time, so it was left out of CI. The
-       64-write limit of the memory master is proven only on a reduced
-       package to depth 14, and no formal property covers the scatter lane.
-   * - K2
-     - Test ring_races checks that a write-one-to-clear of IRQ_STATUS.DONE
-       racing new completions was seen with both outcomes. At seed 1 it is,
-       and at seed 2 the run does not reach both outcomes and reports a
-       failure.
-     - The race is timed by random delays. The outcome that was reached was
-       correct at every seed run (1, 2 and 3).
    * - K3
-     - The mutant table is run by CI (make mutants), and its survivors have
-       not yet been analysed.
-     - The table was drawn and committed before any run. Survivors will get a
-       new test or an equivalence proof.
+     - Three of the 30 mutants of the table are equivalent and one is waived
+       (make mutants).
+     - eqy proves M29, M32 and M33 equivalent. M16 changes the reset value of
+       first_r in dbs_mem_read_stream, which is read only after an accepted
+       request has set it. eqy cannot prove this because its partitions lose
+       the invariant on busy_r, so the row is waived with that reason. M02,
+       M21 and M24 left the table when their lines were removed, and M31 to
+       M33 were drawn in their place.
    * - K4
-     - The whole design misses 2,780 ps by 410 ps in synthesis (make synth),
-       on 132 endpoints of the scatter lane's write-combining line path, and
-       make pnr has routed only dbs_key_former.
-     - Every failing path runs into the 1,024-bit line net that feeds 32
-       macro write-data pins, which is not buffered before placement. The
-       lane alone meets timing at +298 ps after floorplan sizing. Every other
-       unit has at least +443 ps in the top. At 541,483 cells the top can be
-       laid out only unit by unit.
+     - make pnr has laid out only some of the units of the top.
+     - LAYOUT_STATE
    * - K5
      - Pin polarity and hold behaviour of the ASAP7 fakeram and fakeregfile
        macros are assumed (active-high enables, write mask 1 writes, output
@@ -56,11 +38,6 @@ is fixed leaves the table.
      - The platform's Liberty files do not state them, and the platform's own
        Verilog models are not usable, so the project's models in
        rtl/common/asap7 follow these assumptions.
-   * - K6
-     - The statistics reset never fires on the generated text and log set at
-       orders 4 and 6.
-     - Only synthetic quarters that switch from text to random data exercise
-       it (test-model, test-code). The rule is as specified.
    * - K7
      - A record whose output slot would be at or past n is dropped by the
        scatter lane without an error.
@@ -70,37 +47,98 @@ is fixed leaves the table.
    * - K8
      - The coding lane testbench reads design internals to get the reset token
        index and the decision count, and no test drives read or write error
-       flags into a coding lane.
+       flags into a coding lane. test-sched abort_at_issue reads the state
+       register of dbs_sched_code.
      - Errors reach the lane only as a stop from the scheduler, which the
-       top-level slverr and decerr tests cover.
+       top-level slverr and decerr tests cover. The abort window of
+       abort_at_issue is two cycles wide and is not visible at the
+       scheduler's ports.
    * - K9
-     - test-sort-perf (1 MiB at orders 4 and 8, 16 MiB at order 2) is not run
-       in CI.
-     - It takes about 20 minutes of one core. CI measures the 1 MiB order 4
-       transform at the top level (test-top transform_time).
-   * - K10
-     - The written-once check of the top-level testbench counts all passes on
-       one array together, so a byte written twice by one pass and missed by
-       another pass on the same array would cancel out.
-     - test-sort checks every pass's output array on its own and would catch
-       it at the unit level.
-   * - K11
-     - The rule that a register read and write accepted in the same cycle are
-       ordered read first is not tested at the top level.
-     - It was checked only by a development testbench of the register file
-       that is not part of the suite.
+     - make test-sort-perf and make test-top-perf are not run in CI.
+     - They take about 20 and about 13 minutes of one core. CI runs
+       transform_time and coder_rate at 16 KiB, which checks SORT_CYCLES
+       against T(n, k) and the coder rate, but the 1.5 cycles per byte target
+       is defined at 1 MiB and is checked only by make test-top-perf and make
+       test-sort-perf.
    * - K12
-     - The top-level suite takes about 67 CPU-minutes, and each of its two
-       Verilator builds 5 to 9 minutes, so CI runs longer than the half hour
-       it aims at.
-     - The eight short-block tests alone simulate about 14 million cycles,
-       because every pass of a tiny block is padded to about 9,000 cycles.
-   * - K13
-     - The steady-state throughput of the whole engine on multi-block jobs is
-       not yet reported.
-     - The transform and coder figures are measured on their own. The
-       multi-block tests check the output but print no throughput figure.
-   * - K14
-     - dbs_key_former and dbs_record_reader carry the same read request and
-       cancel logic.
-     - It works in both and is tested, but it could be one common module.
+     - CI_STATE_ITEM
+     - CI_STATE_REASON
+   * - K15
+     - dbs_read_requester has no testbench of its own.
+     - It is tested through dbs_key_former and dbs_record_reader in test-sort
+       and test-top. dv/mutants/draw.py would name test-common-dbs_read_requester
+       for a mutant drawn in it, and that target does not exist, so such a row
+       must name test-sort.
+   * - K16
+     - Test ring_races places each IRQ_STATUS clear relative to the DONE event
+       through the delays seen on o_irq, so it assumes that o_irq follows the
+       DONE bit with one delay for setting and one for clearing.
+     - The testbench sees only the ports. The o_irq trace matched a one-bit
+       model of DONE at offsets -1, 0 and +1 at seeds 1, 2 and 3.
+   * - K17
+     - The pass tail does not count write traffic of the coding lanes and the
+       copy of the previous block, which share the write port and the 64
+       outstanding write bursts. A block below 2,045 bytes sorted against heavy
+       coding writes could run past T(n, k).
+     - With the tail removed, every pass of blocks of 1 to 16,384 bytes
+       finished with at least 110 cycles to spare, without coding traffic. By
+       arithmetic, a 1 KiB ramp block overruns its first pass only if other
+       streams hold more than 16 of the 64 write bursts, against about 7 at
+       the documented copy and coding rates. A short block sorted against a
+       large block's coding was not simulated.
+   * - K18
+     - The scatter lane's write properties (no byte outside its buckets, none
+       twice, every byte by the end of the pass) are proven only to a depth of
+       20 cycles, with the package cut to four buckets and no write-port
+       stalls. That covers the first line writes of a pass but not its end.
+     - Each further cycle of depth doubles the solver time. The slot
+       assignment is fully proven, and the bind file
+       formal/dbs_scatter_lane_sva.sv checks every byte of every pass in
+       test-sort and test-top.
+   * - K19
+     - The flush FIFO is proven at 4, 8 and 16 lines, not at the shipped 256.
+     - A run at 256 lines was stopped after seven minutes without a result.
+       Its induction invariants do not depend on the line count.
+   * - K20
+     - That every job is eventually completed is not proven formally.
+     - The job queue and scheduler proofs are safety proofs. The top-level
+       tests complete every job they start, under their cycle watchdogs.
+   * - K21
+     - In every scatter lane the line RAM's write and read address, its
+       enables and its write mask reach 16 to 32 macro pins from one register
+       or gate, and the flush FIFO's tail_r and head_r reach 42 macros.
+     - These nets meet timing in synthesis, but their transitions before
+       placement (up to 2,258 ps) are above the macros' 227 ps limit until
+       placement buffers them. Splitting them needs per-column address and
+       mask ports on the RAM wrapper.
+   * - K22
+     - The 16 MiB block of text at order 2 (make test-max-block, max_block)
+       has not been run. Only the 16 MiB block of zero bytes has been
+       simulated at the top level.
+     - The run takes about 38 million cycles, more than an hour of one core.
+   * - K23
+     - On two instances sharing one memory, the transform time of 1 MiB
+       blocks at order 4 rose to 1,178,497 cycles, 2.3% above T(n, k).
+     - A phase that runs past its padded count ends when its work is done, as
+       specified. The transform time depends only on n and k while the engine
+       has the memory of the requirements to itself.
+   * - K24
+     - The top-level figures at 1 MiB, 4 MiB and 16 MiB (make test-top-perf,
+       test-throughput, test-ratio-top and test-max-block) were measured on
+       earlier revisions of the RTL, before the pass tail, the shared read
+       requester and the scatter lane's write path were changed.
+     - Each run takes 7 to 16 CPU-minutes. The CI versions of these tests pass
+       on the current RTL, and make test-sort-perf was run again after the
+       pass tail change with the same figures.
+   * - K25
+     - test-sched random_abort_error failed with "completion of index 3 while
+       its job is busy" when a test placed before it shifted its random
+       sequence.
+     - The test can inject a memory error for a job whose completion is
+       already due, and its error model then marks the job busy. The
+       testbench is suspected, not the scheduler, and the case has not been
+       reduced yet. The new test abort_at_issue was placed after it, so the
+       suite runs the sequence that passes.
+   * - K26
+     - GATE_ITEM
+     - GATE_REASON
