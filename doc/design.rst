@@ -392,18 +392,18 @@ timed before placement, so no net carries more buffers than ABC inserts.
    =========================  ==============================================
    Figure                     Value
    =========================  ==============================================
-   Worst setup slack          +460.8 ps (i_s_axil_wstrb to u_csr)
-   Failing endpoints          0 of 125,939
+   Worst setup slack          +418.5 ps (a port path into u_csr)
+   Failing endpoints          0 of 125,983
    Total negative slack       0 ps
-   Standard cells             547,264
-   Registers                  92,005
-   Standard cell area         75,120.81 um2
+   Standard cells             548,183
+   Registers                  92,062
+   Standard cell area         75,192.66 um2
    Macros                     354 fakeregfile_128x64
    Macro area                 97,416.55 um2
-   Total area                 172,537.36 um2
+   Total area                 172,609.21 um2
    =========================  ==============================================
 
-The worst path inside the sort engine has +991.8 ps, and a scatter lane
+The worst path inside the sort engine has +1,025.0 ps, and a scatter lane
 synthesized on its own (make synth SYNTH_TOP=dbs_scatter_lane) has +552.4 ps,
 at one of its ports.
 
@@ -420,17 +420,17 @@ macro that its output drives.
    ======================  =========  =========  ===========  ======  ============
    Unit                    Cells      Registers  Cells (um2)  Macros  Macros (um2)
    ======================  =========  =========  ===========  ======  ============
-   u_sort_engine             160,911     25,858    21,637.94     338    93,013.54
-   u_mem_master              102,630     15,444    13,308.06      16     4,403.01
-   g_code[0].u_code_lane      57,956     10,271     8,184.42       0         0.00
-   g_code[1].u_code_lane      57,573     10,241     8,159.74       0         0.00
-   g_code[2].u_code_lane      58,244     10,239     8,190.88       0         0.00
-   g_code[3].u_code_lane      57,905     10,241     8,179.82       0         0.00
-   u_block_sched              21,004      4,093     3,116.49       0         0.00
-   u_stream_writer            19,246      3,838     2,779.21       0         0.00
-   u_job_queue                 9,134      1,433     1,218.26       0         0.00
-   u_csr                       2,599        347       341.43       0         0.00
-   dbs_top itself                 62          0         4.55       0         0.00
+   u_sort_engine             160,977     25,912    21,659.73     338    93,013.54
+   u_mem_master              102,304     15,453    13,299.12      16     4,403.01
+   g_code[0].u_code_lane      58,502     10,269     8,214.42       0         0.00
+   g_code[1].u_code_lane      58,099     10,241     8,186.50       0         0.00
+   g_code[2].u_code_lane      58,056     10,239     8,181.80       0         0.00
+   g_code[3].u_code_lane      58,179     10,239     8,190.53       0         0.00
+   u_block_sched              20,960      4,093     3,112.12       0         0.00
+   u_stream_writer            19,306      3,836     2,784.68       0         0.00
+   u_job_queue                 9,108      1,433     1,216.31       0         0.00
+   u_csr                       2,629        347       342.82       0         0.00
+   dbs_top itself                 63          0         4.65       0         0.00
    ======================  =========  =========  ===========  ======  ============
 
 The sort engine is the largest unit, with 338 of the 354 macros and 29% of the
@@ -443,16 +443,16 @@ table.
    ===============================  =========  =========  ===========  ======  ============
    Part                             Cells      Registers  Cells (um2)  Macros  Macros (um2)
    ===============================  =========  =========  ===========  ======  ============
-   g_lane[0].u_scatter_lane            28,787      5,071     3,856.12      76    20,914.29
-   g_lane[1].u_scatter_lane            28,353      5,066     3,821.55      76    20,914.29
-   g_lane[2].u_scatter_lane            28,568      5,069     3,844.06      76    20,914.29
-   g_lane[3].u_scatter_lane            28,547      5,066     3,837.19      76    20,914.29
-   g_lane[0].u_key_former               8,516        871     1,085.89       0         0.00
-   g_lane[1].u_key_former               7,161        749       916.73       0         0.00
-   g_lane[2].u_key_former               6,862        749       899.25       0         0.00
-   g_lane[3].u_key_former               6,899        749       899.88       0         0.00
-   u_ctrl                              12,025      1,780     1,784.77       2       550.38
-   16 histogram sections (total)        5,193        688       692.52      32     8,806.08
+   g_lane[0].u_scatter_lane            28,542      5,069     3,838.75      76    20,914.29
+   g_lane[1].u_scatter_lane            28,468      5,066     3,836.22      76    20,914.29
+   g_lane[2].u_scatter_lane            28,440      5,066     3,830.62      76    20,914.29
+   g_lane[3].u_scatter_lane            28,292      5,066     3,820.70      76    20,914.29
+   g_lane[0].u_key_former               8,608        873     1,091.08       0         0.00
+   g_lane[1].u_key_former               7,028        749       905.39       0         0.00
+   g_lane[2].u_key_former               7,081        749       911.92       0         0.00
+   g_lane[3].u_key_former               7,154        749       914.50       0         0.00
+   u_ctrl                              12,070      1,837     1,807.88       2       550.38
+   16 histogram sections (total)        5,294        688       702.67      32     8,806.08
    ===============================  =========  =========  ===========  ======  ============
 
 Each scatter lane holds 76 macros: 32 for its line RAM, 42 for its flush FIFO

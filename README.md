@@ -119,7 +119,7 @@ requirements' figure.
 | Whole-engine overlap, four 16 KiB blocks, order 4, one and two instances | job time within the bound | 241,152 cycles against 247,378, two instances 241,750 and 242,245 | `make test-top` (throughput, throughput_two) |
 | One 16 MiB block of zero bytes at order 2, top level | transform time equal to T(n, k) | SORT_CYCLES 9,456,769 = T(n, k), job 13,653,105 cycles | `make test-max-block` (max_block_zero) |
 | Decisions per input byte on the generated text, order 4 | none | 2.26 | `make ratio` |
-| Worst setup slack of dbs_top in synthesis, slow corner | 2,780 ps clock | +460.8 ps, 0 of 125,939 endpoints failing | `make synth` |
+| Worst setup slack of dbs_top in synthesis, slow corner | 2,780 ps clock | +418.5 ps, 0 of 125,983 endpoints failing | `make synth` |
 | Mutant table of 30 rows | every row killed, proved equivalent or waived (at most two) | 26 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
 | Line and branch coverage of rtl/, unit and top-level tests | at least 90% each, every cover point of the test plan hit | 99.1% of lines, 99.1% of branches, 10 of 10 cover points | `make coverage` |
 
