@@ -30,6 +30,8 @@ help:
 	@echo "make synth     ASAP7 synthesis and timing (outside CI)"
 	@echo "make pnr       ASAP7 layout, unit by unit, and its report (outside CI)"
 	@echo "make pnr-report  table of the laid-out units, fails on any open check"
+	@echo "make gate-test  smoke test on the synthesized netlist (outside CI)"
+	@echo "make gate-reset  control outputs known after reset from X, netlist in Icarus (outside CI)"
 	@echo "make mutants   mutant campaign"
 
 # -----------------------------------------------------------------------------
@@ -64,6 +66,7 @@ include $(wildcard dv/unit/*/*.mk)
 include dv/tb/tb.mk
 include formal/formal.mk
 include syn/syn.mk
+include dv/gate/gate.mk
 
 TESTS ?= test-model test-common test-mem test-sort test-code test-sched test-top
 
