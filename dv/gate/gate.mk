@@ -15,12 +15,15 @@ GATE_TIMEOUT  ?= 14400
 IVERILOG      ?= iverilog
 VVP           ?= vvp
 
-# Same options as the RTL testbench, with fewer build jobs and a lighter C++
-# optimization because the netlist model is very large.
-GATE_VFLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wwarn-PINNOTFOUND \
+GATE_COPT     ?= -O0
+
+# Same options as the RTL testbench, with fewer build jobs. The C++ of the
+# netlist model is compiled without optimization by default, because gcc
+# spends far longer on it than the short smoke test runs.
+GATE_VFLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --x-assign unique --x-initial unique --timescale 1ns/1ps \
                  --top-module tb_top -Idv/model -Idv/tb/tests -j 4 \
-                 -CFLAGS "-O1 -I$(abspath dv/bfm) -I$(abspath dv/model)"
+                 -CFLAGS "$(GATE_COPT) -I$(abspath dv/bfm) -I$(abspath dv/model)"
 GATE_RUNFLAGS := +seed=$(GATE_SEED) +verilator+seed+$(GATE_SEED) +verilator+rand+reset+2
 
 .PHONY: gate-test gate-reset gate-cells
@@ -41,17 +44,27 @@ gate-cells:
 # -----------------------------------------------------------------------------
 # Top-level test on the netlist
 # -----------------------------------------------------------------------------
-# The netlist has no parameters, so the testbench's ADDR_W and ID_W overrides
-# (equal to the RTL defaults) are dropped with a warning. Any other pin that
-# is not found stops the build.
-$(GATE_BUILD)/top/Vtb_top: $(GATE_NETLIST) $(GATE_MACROS) $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh \
+# The netlist has no parameters, while the testbench sets ADDR_W and ID_W on
+# dbs_top and its bound port checkers read them. A copy of the netlist is given
+# both as unused parameters, and it stops at time zero unless they equal the
+# RTL defaults that the netlist was built with.
+GATE_TB_NETLIST := $(GATE_BUILD)/top/dbs_top_netlist.v
+
+$(GATE_TB_NETLIST): $(GATE_NETLIST)
+	@mkdir -p $(@D)
+	sed -e 's/^module dbs_top(/module dbs_top #(parameter int unsigned ADDR_W = 48, parameter int unsigned ID_W = 4) (/' \
+	    -e '$$s/^endmodule$$/  initial if (ADDR_W != 48 || ID_W != 4) $$fatal(1, "netlist: ADDR_W 48 and ID_W 4 only");\nendmodule/' \
+	    $< > $@.tmp
+	@test $$(grep -c '^module dbs_top #(parameter' $@.tmp) -eq 1 -a $$(tail -n 2 $@.tmp | grep -c 'fatal') -eq 1 || { \
+	  rm -f $@.tmp; echo "gate: the netlist header or end was not found" >&2; exit 1; }
+	mv $@.tmp $@
+
+$(GATE_BUILD)/top/Vtb_top: $(GATE_TB_NETLIST) $(GATE_MACROS) $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh \
                            dv/tb/tests/tb_review_tests.svh dv/model/dbs_model_dpi.svh | gate-cells
 	@mkdir -p $(@D)
-	verilator $(GATE_VFLAGS) -Mdir $(@D) -o Vtb_top $(GATE_NETLIST) $(GATE_MACROS) $(GATE_CELLS) \
+	verilator $(GATE_VFLAGS) -Mdir $(@D) -o Vtb_top $(GATE_TB_NETLIST) $(GATE_MACROS) $(GATE_CELLS) \
 	  $(TB_SV) $(abspath $(TB_C)) > $(@D)/build.log 2>&1 || { \
 	  tail -n 30 $(@D)/build.log; echo "gate: the testbench did not build on the netlist" >&2; exit 1; }
-	@if grep PINNOTFOUND $(@D)/build.log | grep -vE "Parameter not found: '(ADDR_W|ID_W)'"; then \
-	  rm -f $@; echo "gate: the netlist lacks a port of dbs_top" >&2; exit 1; fi
 
 gate-test: $(GATE_BUILD)/top/Vtb_top
 	@mkdir -p $(GATE_BUILD)/logs
@@ -76,7 +89,7 @@ gate-reset: $(GATE_NETLIST) dv/gate/tb_gate_reset.sv $(GATE_MACROS) | gate-cells
 	  echo "gate: the reset testbench did not build on the netlist" >&2; exit 1; }
 	@rc=0; log=$(GATE_BUILD)/reset/run.log; \
 	timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_BUILD)/reset/tb_gate_reset.vvp > $$log 2>&1 || rc=$$?; \
-	grep -E '^ERROR' $$log | head -n 20 || true; \
+	grep -E '^(NOTE|ERROR)' $$log | head -n 20 || true; \
 	line=$$(grep -E '^(PASS|FAIL) gate_reset' $$log | tail -n 1 || true); \
 	if [ $$rc -eq 124 ]; then line="FAIL gate_reset: time-out after $(GATE_TIMEOUT) s"; \
 	elif [ -z "$$line" ]; then line="FAIL gate_reset: no result line: $$(tail -n 1 $$log || true)"; \

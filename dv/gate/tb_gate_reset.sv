@@ -183,6 +183,10 @@ module tb_gate_reset;
   // change. The reset is synchronous, so the check in reset starts after its
   // first rising edge.
   always @(negedge clk) begin
+    if (rst_n && cycle == reset_cycle) begin
+      $display("NOTE gate_reset: control outputs in the first cycle after reset %b", control);
+    end
+
     if (!rst_n && cycle >= 1) begin
       for (int index = 0; index < HELD; index++) begin
         if (control[index] !== 1'b0 && first_nonzero[index] < 0) begin
@@ -210,6 +214,9 @@ module tb_gate_reset;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
+    #(HALF_PERIOD / 2);
+    $display("NOTE gate_reset: control outputs before the first edge %b", control);
+
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     reset_cycle = cycle + 1;
