@@ -44,6 +44,10 @@ gate-cells:
 # -----------------------------------------------------------------------------
 # Top-level test on the netlist
 # -----------------------------------------------------------------------------
+# The assertions inside the RTL units are not in the netlist. The testbench's
+# own checks, the model comparison and the two port checkers bound to dbs_top
+# still run, and the cell models' specify blocks are ignored.
+#
 # The netlist has no parameters, while the testbench sets ADDR_W and ID_W on
 # dbs_top and its bound port checkers read them. A copy of the netlist is given
 # both as unused parameters, and it stops at time zero unless they equal the
