@@ -18,8 +18,8 @@ VVP           ?= vvp
 GATE_COPT     ?= -O0
 
 # Same options as the RTL testbench, with fewer build jobs. The C++ of the
-# netlist model is compiled without optimization by default, because gcc
-# spends far longer on it than the short smoke test runs.
+# netlist model is compiled without optimization by default to shorten the
+# build of a very large model.
 GATE_VFLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --x-assign unique --x-initial unique --timescale 1ns/1ps \
                  --top-module tb_top -Idv/model -Idv/tb/tests -j 4 \
