@@ -45,6 +45,8 @@ help:
 	@echo "make synth     ASAP7 synthesis and timing (outside CI)"
 	@echo "make pnr       ASAP7 layout, unit by unit, and its report (outside CI)"
 	@echo "make pnr-report  table of the laid-out units, fails on any open check"
+	@echo "make gate-test  smoke test on the synthesized netlist (outside CI)"
+	@echo "make gate-reset  control outputs known after reset from X, netlist in Icarus (outside CI)"
 	@echo "make mutants   mutant campaign"
 
 # The flag file is rewritten only when the setting changes, so that only then
@@ -88,6 +90,7 @@ include $(wildcard dv/unit/*/*.mk)
 include dv/tb/tb.mk
 include formal/formal.mk
 include syn/syn.mk
+include dv/gate/gate.mk
 
 # The top-level build is the longest, so it goes first under make -j
 TESTS ?= test-top test-sort test-code test-sched test-mem test-common test-model
