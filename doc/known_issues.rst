@@ -29,8 +29,18 @@ is fixed leaves the table.
        M21 and M24 left the table when their lines were removed, and M31 to
        M33 were drawn in their place.
    * - K4
-     - make pnr has laid out only some of the units of the top.
-     - LAYOUT_STATE
+     - make pnr has laid out dbs_csr and dbs_job_queue, which meet every
+       check. dbs_mem_master stopped in clock tree synthesis, and the other
+       units have not been laid out.
+     - A unit of 10,000 cells took about an hour on the shared machine. In
+       dbs_mem_master (92,925 cells) the hold repair after clock tree
+       synthesis reached its buffer limit after 20,076 buffers, with the
+       worst hold slack still at -266.4 ps on u_read.r_data_r[59]. That
+       register takes read data from the AXI port, and the input minimum
+       delay of 130 ps in syn/constraint.sdc lies far below the clock
+       insertion delay of a unit that size. The input minimum delay must
+       follow the insertion delay of the peer's clock before that unit can
+       close. dbs_sort_ctrl was being laid out when this revision was made.
    * - K5
      - Pin polarity and hold behaviour of the ASAP7 fakeram and fakeregfile
        macros are assumed (active-high enables, write mask 1 writes, output
@@ -140,5 +150,10 @@ is fixed leaves the table.
        reduced yet. The new test abort_at_issue was placed after it, so the
        suite runs the sequence that passes.
    * - K26
-     - GATE_ITEM
-     - GATE_REASON
+     - The top-level smoke test on the synthesized netlist (make gate-test)
+       has not finished, so no top-level test has passed on the netlist.
+     - Verilator ran for 53 minutes at 5.8 GB on the 547,264-cell netlist
+       without finishing its conversion to C++. make gate-reset passes on
+       the netlist of this revision. The gate-level builds hold none of the
+       RTL units' assertions and no cell timing, because the specify blocks
+       are ignored and no SDF is read.

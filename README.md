@@ -148,6 +148,35 @@ Synthesis of the whole design (`make synth`) meets 2,780 ps at the slow corner
 with no failing endpoint, and so does every unit synthesized on its own. Cells,
 registers, area and macros per unit are given in doc/design.rst section 7.
 
+## Physical design
+
+The top has about 548,000 cells, far above the 40,000 that one layout run can
+take here, so `make pnr` lays out every unit of the top on its own, from the
+same syn/config.mk and syn/constraint.sdc, one after the other. The units are
+dbs_csr, dbs_job_queue, dbs_mem_master, dbs_key_former, dbs_scatter_lane (with
+its flush FIFO), dbs_sort_ctrl, dbs_sort_histogram, dbs_code_lane,
+dbs_block_sched and dbs_stream_writer. `make pnr-report` prints cells, area,
+setup and hold WNS and TNS at the WC and BC corners, DRC count and unrouted nets
+per unit, and fails on a missing report, a DRC, an unrouted net or a negative
+slack. The units laid out so far are given in the following table (slacks in
+ps at 2,780 ps).
+
+| Unit | Cells | Area (um2) | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | DRC | Unrouted |
+|---|---|---|---|---|---|---|---|---|
+| dbs_csr | 3,744 | 439.9 | +876.9 / 0 | +42.2 / 0 | +997.8 / 0 | +51.4 / 0 | 0 | 0 |
+| dbs_job_queue | 9,748 | 1,283.6 | +403.7 / 0 | +19.5 / 0 | +795.0 / 0 | +47.6 / 0 | 0 | 0 |
+
+The other units have not been laid out yet, and dbs_mem_master stopped in
+clock tree synthesis on hold repair at its AXI read-data inputs
+(doc/known_issues.rst K4).
+
+The netlist checks of the release are given in the following table.
+
+| Check | Requirement | Result | Make target |
+|---|---|---|---|
+| Control outputs of the synthesized dbs_top after reset from X, Icarus Verilog, 400 cycles | every valid, ready and o_irq known from the first cycle after i_rst_n rises, and held at 0 in reset where doc/interface.rst requires it | passes: all 11 outputs known for 400 cycles after reset, the 8 held outputs at 0 in reset | `make gate-reset` |
+| Top-level smoke test on the synthesized dbs_top with the ASAP7 cell models | passes | not finished (Verilator had not converted the netlist after 53 minutes) | `make gate-test` |
+
 ## Known issues
 
 See doc/known_issues.rst.
