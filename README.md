@@ -58,9 +58,10 @@ one AXI4-Lite register port and one interrupt, and it only compresses.
 | dv/model/ | C reference model over DPI-C, with the decoder and the inverse transform |
 | dv/bfm/, dv/tb/ | AXI4 memory and AXI4-Lite bus-functional models, top-level testbench and tests |
 | dv/unit/ | Testbenches of the common modules, the memory master, the sort engine, the coding lane and the scheduler |
+| dv/gate/ | Gate-level runs of the synthesized netlist |
 | dv/mutants/ | Mutant table and the scripts that draw and run it |
 | formal/ | SymbiYosys jobs and the coverage flow |
-| syn/ | Elaboration checks, ASAP7 synthesis, timing and layout configuration |
+| syn/ | Elaboration checks, ASAP7 synthesis, timing and layout configuration, and the layout report |
 | doc/ | Specification, interface, microarchitecture, design review, known issues |
 
 ## Use
