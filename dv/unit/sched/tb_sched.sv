@@ -635,8 +635,19 @@ module tb_sched;
     end
   end
 
+  // An error response can only come back for a job with traffic in the
+  // memory master, so an error drawn for a quiet job is dropped. Raising busy
+  // for such a job would pull it under a completion that is already offered.
+  int unsigned errors_dropped;
+
+  function automatic void report_in_flight(input int ctx, input int stream);
+    if (job_busy[ctx]) report_mem_err(ctx, stream, 64'h0, 1'b0);
+    else errors_dropped++;
+  endfunction
+
   task automatic fire(input int ctx, input int stream);
     if (trig_abort) abort_q.push_back(ctx);
+    else if (trig_state == TS_DUE) report_in_flight(ctx, stream);
     else report_mem_err(ctx, stream, 64'h0, 1'b0);
     trig_fired = 1'b1;
   endtask
@@ -1066,6 +1077,7 @@ module tb_sched;
     tb_job prior;
     tb_job target;
     int unsigned stops_before[3];
+    int unsigned dropped_before;
     begin_test(name);
     prior = make_job(1024, 0, 2);
     if (state == TS_SORTED) begin
@@ -1101,9 +1113,12 @@ module tb_sched;
     jobs.push_back(target);
     jobs.push_back(fitted_job(2100, 0, 5));
     jobs.push_back(fitted_job(700, 0, 1));
-    stops_before = '{sort_stops, lane_stops, writer_stops};
+    stops_before   = '{sort_stops, lane_stops, writer_stops};
+    dropped_before = errors_dropped;
     run_jobs(jobs, 100000);
     if (!trig_fired && !quiet_fired) tb_error("injection state never reached");
+    if (state == TS_DUE && !abort && errors_dropped == dropped_before)
+      tb_error("the error at the offered completion was not dropped");
     if ((state == TS_SORT && sort_stops == stops_before[0]) ||
         (state == TS_CODE && lane_stops == stops_before[1]) ||
         (abort && (state == TS_HDR || state == TS_BLOCK || state == TS_END) &&
@@ -1208,8 +1223,10 @@ module tb_sched;
   endtask
 
   task automatic test_random_abort();
-    tb_job jobs[$];
+    tb_job       jobs           [$];
+    int unsigned dropped_before;
     begin_test("random_abort_error");
+    dropped_before = errors_dropped;
     for (int i = 0; i < 30; i++) begin
       tb_job job;
       job = fitted_job($urandom_range(5000, 0), $urandom_range(scratch_code, 0),
@@ -1229,14 +1246,21 @@ module tb_sched;
                 victim.abort_sent = 1'b1;
                 abort_q.push_back(int'(victim.hw.job));
               end else begin
-                victim.error_sent = 1'b1;
-                report_mem_err(int'(victim.hw.job), $urandom_range(7, 0), 64'h0, 1'b0);
+                int stream;
+                stream = $urandom_range(7, 0);
+
+                // Decide after the clock edge has settled, so that the busy
+                // seen here is the busy the scheduler samples next
+                @(negedge clk);
+                if (job_busy[victim.hw.job]) victim.error_sent = 1'b1;
+                report_in_flight(int'(victim.hw.job), stream);
               end
             end
           end
         end
       end
     join
+    $display("  %0d errors dropped for jobs with no traffic", errors_dropped - dropped_before);
     end_test("random_abort_error");
   endtask
 
@@ -1538,8 +1562,12 @@ module tb_sched;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
+  int unsigned seed;
+
   initial begin
-    void'($urandom(32'd20240611));
+    if (!$value$plusargs("seed=%d", seed)) seed = 32'd20240611;
+    $display("seed %0d", seed);
+    void'($urandom(seed));
     rst_n        = 1'b0;
     halt_abort   = 1'b0;
     wb_cmd_valid = 1'b0;
@@ -1576,6 +1604,7 @@ module tb_sched;
     if (want("abort_end")) test_inject("abort_end", TS_END, 1'b1);
     if (want("abort_due_ignored")) test_inject("abort_due_ignored", TS_DUE, 1'b1);
     if (want("abort_quiet_ignored")) test_inject("abort_quiet_ignored", TS_QUIET, 1'b1);
+    if (want("mem_error_due_dropped")) test_inject("mem_error_due_dropped", TS_DUE, 1'b0);
     if (want("mem_error_sort")) test_inject("mem_error_sort", TS_SORT, 1'b0);
     if (want("mem_error_sorted")) test_inject("mem_error_sorted", TS_SORTED, 1'b0);
     if (want("mem_error_code")) test_inject("mem_error_code", TS_CODE, 1'b0);
