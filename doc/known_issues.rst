@@ -140,15 +140,6 @@ is fixed leaves the table.
      - Each run takes 7 to 16 CPU-minutes. The CI versions of these tests pass
        on the current RTL, and make test-sort-perf was run again after the
        pass tail change with the same figures.
-   * - K25
-     - test-sched random_abort_error failed with "completion of index 3 while
-       its job is busy" when a test placed before it shifted its random
-       sequence.
-     - The test can inject a memory error for a job whose completion is
-       already due, and its error model then marks the job busy. The
-       testbench is suspected, not the scheduler, and the case has not been
-       reduced yet. The new test abort_at_issue was placed after it, so the
-       suite runs the sequence that passes.
    * - K26
      - The top-level smoke test on the synthesized netlist (make gate-test)
        has not finished, so no top-level test has passed on the netlist.
