@@ -71,8 +71,13 @@ is fixed leaves the table.
        is defined at 1 MiB and is checked only by make test-top-perf and make
        test-sort-perf.
    * - K12
-     - CI_STATE_ITEM
-     - CI_STATE_REASON
+     - Lint, test and elab took 12.1 minutes in CI against the aim of ten, and
+       the whole of .ci/run used 83.9 of its 90 CPU-minutes.
+     - Measured by .ci/run on a clean clone with eight cores, on a machine
+       shared with a layout run: 20.3 minutes in all, of which test took 11.7
+       minutes and 48.5 CPU-minutes and mutants 6.0 minutes and 27.6
+       CPU-minutes. The largest top-level tests are random_jobs, patterns and
+       many_small_after_large, at 90 to 170 CPU-seconds each.
    * - K15
      - dbs_read_requester has no testbench of its own.
      - It is tested through dbs_key_former and dbs_record_reader in test-sort
