@@ -29,9 +29,9 @@ is fixed leaves the table.
        M21 and M24 left the table when their lines were removed, and M31 to
        M33 were drawn in their place.
    * - K4
-     - make pnr has laid out dbs_csr and dbs_job_queue, which meet every
-       check. dbs_mem_master stopped in clock tree synthesis, and the other
-       units have not been laid out.
+     - make pnr has laid out dbs_csr, dbs_job_queue and dbs_sort_ctrl, which
+       meet every check. dbs_mem_master stopped in clock tree synthesis, and
+       the other units have not been laid out.
      - A unit of 10,000 cells took about an hour on the shared machine. In
        dbs_mem_master (92,925 cells) the hold repair after clock tree
        synthesis reached its buffer limit after 20,076 buffers, with the
@@ -40,7 +40,7 @@ is fixed leaves the table.
        delay of 130 ps in syn/constraint.sdc lies far below the clock
        insertion delay of a unit that size. The input minimum delay must
        follow the insertion delay of the peer's clock before that unit can
-       close. dbs_sort_ctrl was being laid out when this revision was made.
+       close. dbs_block_sched was being laid out when this revision was made.
    * - K5
      - Pin polarity and hold behaviour of the ASAP7 fakeram and fakeregfile
        macros are assumed (active-high enables, write mask 1 writes, output

@@ -163,10 +163,11 @@ per unit, and fails on a missing report, a DRC, an unrouted net or a negative
 slack. The units laid out so far are given in the following table (slacks in
 ps at 2,780 ps).
 
-| Unit | Cells | Area (um2) | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | DRC | Unrouted |
+| Unit | Cells | Area with macros (um2) | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|
 | dbs_csr | 3,744 | 439.9 | +876.9 / 0 | +42.2 / 0 | +997.8 / 0 | +51.4 / 0 | 0 | 0 |
 | dbs_job_queue | 9,748 | 1,283.6 | +403.7 / 0 | +19.5 / 0 | +795.0 / 0 | +47.6 / 0 | 0 | 0 |
+| dbs_sort_ctrl | 16,755 and 2 macros | 2,787.6 | +741.4 / 0 | +35.1 / 0 | +1,370.4 / 0 | +3.5 / 0 | 0 | 0 |
 
 The other units have not been laid out yet, and dbs_mem_master stopped in
 clock tree synthesis on hold repair at its AXI read-data inputs
