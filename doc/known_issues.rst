@@ -71,11 +71,11 @@ is fixed leaves the table.
        is defined at 1 MiB and is checked only by make test-top-perf and make
        test-sort-perf.
    * - K12
-     - Lint, test and elab took 12.1 minutes in CI against the aim of ten, and
-       the whole of .ci/run used 83.9 of its 90 CPU-minutes.
+     - Lint, test and elab took 11.0 minutes in CI against the aim of ten, and
+       the whole of .ci/run used 81.2 of its 90 CPU-minutes.
      - Measured by .ci/run on a clean clone with eight cores, on a machine
-       shared with a layout run: 20.3 minutes in all, of which test took 11.7
-       minutes and 48.5 CPU-minutes and mutants 6.0 minutes and 27.6
+       shared with a layout run: 16.3 minutes in all, of which test took 10.6
+       minutes and 50.4 CPU-minutes and mutants 3.9 minutes and 23.8
        CPU-minutes. The largest top-level tests are random_jobs, patterns and
        many_small_after_large, at 90 to 170 CPU-seconds each.
    * - K15
