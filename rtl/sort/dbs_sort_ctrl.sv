@@ -69,8 +69,8 @@ module dbs_sort_ctrl
   localparam int unsigned HIST_CYCLES = 1024;
   localparam int unsigned PASS_SETUP = 320;
 
-  // The pass tail grants 16 cycles, four lanes at four cycles, for each line
-  // a lane can still write. A lane writes at most one line per record, and at
+  // The pass tail grants 16 cycles, four lanes at four cycles, for each burst
+  // a lane can still issue. A lane issues at most one burst per record, and at
   // most TAIL_LINES after its last record.
   localparam int unsigned TAIL_BASE = 512;
   localparam int unsigned TAIL_LINES = FLUSH_LINES + BUCKETS;
