@@ -21,25 +21,39 @@ create_clock -name i_clk -period $clk_period [get_ports i_clk]
 # 40 %.
 set io_max_delay  [expr {0.30 * $clk_period}]
 
-# The peer is clocked from the same tree as the engine, so its outputs change
-# no earlier than the tree's insertion delay plus its own clock-to-output. The
-# minimum delay takes 130 ps for the two together, which is below the insertion
-# delay that clock tree synthesis builds even for the smallest unit. A minimum
-# of zero makes the hold repair after clock tree synthesis buffer every input.
+# The peer is clocked from the same tree as the engine, so its clock edge
+# reaches it at about the time it reaches the engine's own registers. Every
+# port delay is therefore given relative to the clock at one register clock pin
+# of the unit (the first by name), as -reference_pin: before clock tree
+# synthesis that is the ideal edge, and after it the propagated insertion delay
+# of that pin at each corner. A delay relative to the ideal edge alone would
+# have the peer launch its data as early as the clock port, up to the whole
+# insertion delay before the engine's registers capture it (over 400 ps in the
+# memory master), and the hold repair would buffer every input by that much.
+#
+# The minimum input delay of 130 ps stands for the peer's clock-to-output and
+# route, and covers the skew between the reference pin and the capturing
+# register. The peer's register is given 30 ps of hold time on an output, which
+# covers its own hold requirement (below 10 ps at the fast corner).
 set in_min_delay  130
-
-# The peer's register is given 30 ps of hold time, which covers its own hold
-# requirement (below 10 ps at the fast corner) and the skew between the two
-# blocks.
 set out_min_delay -30
 
 set data_inputs   [all_inputs -no_clocks]
 set data_outputs  [all_outputs]
 
-set_input_delay   -max $io_max_delay  -clock i_clk $data_inputs
-set_input_delay   -min $in_min_delay  -clock i_clk $data_inputs
-set_output_delay  -max $io_max_delay  -clock i_clk $data_outputs
-set_output_delay  -min $out_min_delay -clock i_clk $data_outputs
+set clock_pins {}
+foreach pin [all_registers -clock_pins] {
+  lappend clock_pins [get_full_name $pin]
+}
+if {[llength $clock_pins] == 0} {
+  error "constraint.sdc: the design has no register clock pin to time its ports against"
+}
+set reference_pin [get_pins [lindex [lsort $clock_pins] 0]]
+
+set_input_delay   -max $io_max_delay  -clock i_clk -reference_pin $reference_pin $data_inputs
+set_input_delay   -min $in_min_delay  -clock i_clk -reference_pin $reference_pin $data_inputs
+set_output_delay  -max $io_max_delay  -clock i_clk -reference_pin $reference_pin $data_outputs
+set_output_delay  -min $out_min_delay -clock i_clk -reference_pin $reference_pin $data_outputs
 
 # -----------------------------------------------------------------------------
 # Port drive and load
