@@ -378,3 +378,30 @@ together, so that the fabric drops the engine's outstanding transactions.
 
 After reset the engine clears its histogram RAMs in 256 cycles before it accepts
 a block. Register accesses are served during that time.
+
+7. Clock and Port Timing
+========================
+
+The engine has one clock, i_clk, and runs at 360 MHz (2,780 ps). Both AXI
+peers and the source of i_rst_n must be registers clocked from the same clock
+tree as the engine, with their clock edge balanced to the engine's own
+registers. The budget of every port is given in the following table, in
+picoseconds from the clock edge at the engine's registers.
+
+.. table:: Port timing at 2,780 ps
+
+   ======================  =====================  ==============================
+   Figure                  Value                  Meaning
+   ======================  =====================  ==============================
+   Input, latest           834 (30 % of period)   peer's clock-to-output and route
+   Input, earliest         130                    peer's clock-to-output and route
+   Output, setup           834 (30 % of period)   route and peer's setup time
+   Output, hold            30                     peer's hold time and skew
+   Input drive             BUFx2 of ASAP7         peer's output stage
+   Output load             4 fF                   one register input and a route
+   ======================  =====================  ==============================
+
+The earliest input time also covers the clock skew between the peer and the
+engine's registers, so that skew must stay below about 100 ps. These figures are
+the port delays of syn/constraint.sdc, which times each unit against the clock
+at one of its own registers.
