@@ -3,14 +3,14 @@
 # Unit tests and lint for the common RTL modules
 # =============================================================================
 
-# The package goes first for the read requester
+# The package goes first, for the read requester and its testbench
 COMMON_RTL       := rtl/pkg/dbs_pkg.sv $(sort $(wildcard rtl/common/*.sv))
 COMMON_MODELS    := $(sort $(wildcard rtl/common/asap7/*.sv))
 COMMON_TB_DIR    := dv/unit/common
 COMMON_OUT       := $(BUILD)/common
 COMMON_SEED      ?= 1
 COMMON_TESTS     := dbs_ram dbs_fifo dbs_skid dbs_rr_arb dbs_crc32c dbs_crc32c_combine \
-                    dbs_beat_unpack
+                    dbs_beat_unpack dbs_read_requester
 COMMON_TOPS      := dbs_ram_1r1w dbs_ram_1rw dbs_fifo dbs_skid dbs_rr_arb dbs_crc32c \
                     dbs_crc32c_combine dbs_beat_unpack dbs_read_requester
 COMMON_VERILATE  := $(VERILATOR) --binary --assert -Wall -Wno-fatal -j $(VERILATOR_JOBS) -Irtl/common \
@@ -31,7 +31,7 @@ test-common-%:
 	@mkdir -p $(COMMON_OUT)/$* $(COVERAGE_DAT)
 	@rm -f $(COVERAGE_DAT)/common_$*.dat
 	$(COMMON_VERILATE) --top-module tb_$* -Mdir $(COMMON_OUT)/$* -o sim \
-	  $(COMMON_TB_DIR)/tb_$*.sv $(COMMON_RTL) > $(COMMON_OUT)/$*/build.log 2>&1 \
+	  $(COMMON_RTL) $(COMMON_TB_DIR)/tb_$*.sv > $(COMMON_OUT)/$*/build.log 2>&1 \
 	  || (cat $(COMMON_OUT)/$*/build.log; false)
 	$(COMMON_OUT)/$*/sim +verilator+seed+$(COMMON_SEED) $(call coverage_file,common_$*) \
 	  > $(COMMON_OUT)/$*/run.log 2>&1 \
