@@ -293,8 +293,8 @@ module tb_dbs_read_requester;
             "beat load %0d, expected %0d", beat_load, expect_load));
       check(stopping == model_stopping, $sformatf(
             "stopping %0d, expected %0d", stopping, model_stopping));
-      check(rd_cancel == model_cancel, $sformatf("cancel %0d, expected %0d", rd_cancel, model_cancel
-            ));
+      check(rd_cancel == model_cancel, $sformatf(
+            "cancel pulse %0d, expected %0d", rd_cancel, model_cancel));
       check(quiet == expect_quiet, $sformatf("quiet %0d, expected %0d", quiet, expect_quiet));
 
       // Where each stop begins
@@ -386,8 +386,7 @@ module tb_dbs_read_requester;
       end
       if (stream_gap > 0) stream_gap--;
 
-      // Cycle watchdog: outside quiet, every few cycles must move a request
-      // or a beat
+      // Cycle watchdog, restarted by quiet and by every transfer
       if ((expect_quiet && quiet) || (rd_req_valid && rd_req_ready) || expect_load || beat_load ||
           rd_cancel) begin
         stalled = 0;
@@ -502,11 +501,8 @@ module tb_dbs_read_requester;
   )));
 
   a_request_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      rd_req_valid
-  ) |-> $past(
-      start && !empty
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!rd_req_valid && !(start && !empty)) |=> !rd_req_valid);
 
   a_cancel_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rd_cancel |=> !rd_cancel);
@@ -525,7 +521,7 @@ module tb_dbs_read_requester;
   assert property (@(posedge clk) disable iff (!rst_n) stopping |-> rd_data_ready);
 
   a_stopping_after_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(stopping) |-> $past(stop));
+  assert property (@(posedge clk) disable iff (!rst_n) (!stopping && !stop) |=> !stopping);
 
   a_quiet_means_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
