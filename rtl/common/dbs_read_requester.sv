@@ -96,6 +96,11 @@ module dbs_read_requester
       o_rd_req
   )));
 
+  // The memory master returns no beat for a zero length, so such a request
+  // would stay open. Both users mark a zero length as empty.
+  a_empty_for_zero_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_start && !i_empty) |-> (i_req.len != '0));
+
   a_no_start_while_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (!open_r && !req_valid_r));
 
