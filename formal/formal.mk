@@ -20,44 +20,43 @@ COVERAGE_MIN    ?= 90
 # Formal
 # -----------------------------------------------------------------------------
 
-# The memory master jobs use the package with smaller read windows, fewer
-# read slots and lower outstanding limits. Every substitution must take, so
-# a change of the package layout stops the build instead of proving the
-# full-size constants by accident.
-$(FORMAL_PKG): rtl/pkg/dbs_pkg.sv
-	@mkdir -p $(@D)
-	sed -e 's/\(RD_BURST_BYTES *= \)[0-9]*;/\164;/' \
-	    -e 's/\(RD_SLOTS *= \)[0-9]*;/\114;/' \
-	    -e 's/\(MAX_RD_OUT *= \)[0-9]*;/\14;/' \
-	    -e 's/\(MAX_WR_OUT *= \)[0-9]*;/\18;/' \
-	    -e 's/\(RD_QUOTA_SORT *= \)[0-9]*;/\12;/' \
-	    -e 's/\(RD_QUOTA_CODE *= \)[0-9]*;/\11;/' \
-	    -e 's/\(RD_QUOTA_COPY *= \)[0-9]*;/\11;/' \
-	    -e 's/\(RD_QUOTA_DESC *= \)[0-9]*;/\11;/' $< > $@.tmp
-	@test "$$(grep -cE '(RD_BURST_BYTES *= 64|RD_SLOTS *= 14|MAX_RD_OUT *= 4|MAX_WR_OUT *= 8|RD_QUOTA_SORT *= 2|RD_QUOTA_(CODE|COPY|DESC) *= 1);' $@.tmp)" -eq 8 \
-	  || { echo "formal: reduced package does not match dbs_pkg.sv"; rm -f $@.tmp; exit 1; }
-	mv $@.tmp $@
+# Each reduced package is a copy of dbs_pkg.sv with the NAME=VALUE settings
+# below. Every substitution must take on exactly one line, so a change of the
+# package layout stops the build instead of proving the full-size constants by
+# accident.
+define reduced_pkg
+@mkdir -p $(@D)
+cp $< $@.tmp
+@for setting in $(1); do \
+  name=$${setting%=*}; \
+  value=$${setting#*=}; \
+  sed -i "s/\($$name *= \)[0-9]*;/\1$$value;/" $@.tmp; \
+  [ "$$(grep -cE "$$name *= $$value;" $@.tmp)" -eq 1 ] \
+    || { echo "formal: $$name of the reduced package does not match dbs_pkg.sv"; rm -f $@.tmp; exit 1; }; \
+done
+mv $@.tmp $@
+endef
 
-# The scatter lane job uses four buckets, 8-line flush FIFOs and 6-bit
-# slot numbers, with the pointer entry narrowed to match.
-$(FORMAL_PKG_SORT): rtl/pkg/dbs_pkg.sv
-	@mkdir -p $(@D)
-	sed -e 's/\(BUCKETS *= \)[0-9]*;/\14;/' \
-	    -e 's/\(FLUSH_LINES *= \)[0-9]*;/\18;/' \
-	    -e 's/\(BLK_W *= \)[0-9]*;/\16;/' \
-	    -e 's/\(PTR_W *= \)[0-9]*;/\113;/' $< > $@.tmp
-	@test "$$(grep -cE '(BUCKETS *= 4|FLUSH_LINES *= 8|BLK_W *= 6|PTR_W *= 13);' $@.tmp)" -eq 4 \
-	  || { echo "formal: reduced sort package does not match dbs_pkg.sv"; rm -f $@.tmp; exit 1; }
-	mv $@.tmp $@
+# The memory master jobs use smaller read windows, fewer read slots and lower
+# outstanding limits
+FORMAL_PKG_SET      := RD_BURST_BYTES=64 RD_SLOTS=14 MAX_RD_OUT=4 MAX_WR_OUT=8 \
+                       RD_QUOTA_SORT=2 RD_QUOTA_CODE=1 RD_QUOTA_COPY=1 RD_QUOTA_DESC=1
+
+# The scatter lane job uses four buckets, 8-line flush FIFOs and 6-bit slot
+# numbers, with the pointer entry narrowed to match
+FORMAL_PKG_SORT_SET := BUCKETS=4 FLUSH_LINES=8 BLK_W=6 PTR_W=13
 
 # The job queue's cover run uses rings of eight entries
+FORMAL_PKG_RING_SET := RING_ENTRIES=8 RING_W=3
+
+$(FORMAL_PKG): rtl/pkg/dbs_pkg.sv
+	$(call reduced_pkg,$(FORMAL_PKG_SET))
+
+$(FORMAL_PKG_SORT): rtl/pkg/dbs_pkg.sv
+	$(call reduced_pkg,$(FORMAL_PKG_SORT_SET))
+
 $(FORMAL_PKG_RING): rtl/pkg/dbs_pkg.sv
-	@mkdir -p $(@D)
-	sed -e 's/\(RING_ENTRIES *= \)[0-9]*;/\18;/' \
-	    -e 's/\(RING_W *= \)[0-9]*;/\13;/' $< > $@.tmp
-	@test "$$(grep -cE '(RING_ENTRIES *= 8|RING_W *= 3);' $@.tmp)" -eq 2 \
-	  || { echo "formal: reduced ring package does not match dbs_pkg.sv"; rm -f $@.tmp; exit 1; }
-	mv $@.tmp $@
+	$(call reduced_pkg,$(FORMAL_PKG_RING_SET))
 
 # One line per task: the status that sby wrote, the mode and the depth. A
 # task without a status file, or with anything but PASS, is a failure.
