@@ -40,7 +40,7 @@ read_slang --top dbs_mem_write_formal -D FORMAL -G ACTIVE=10'h213 dbs_pkg.sv dbs
 prep -top dbs_mem_write_formal
 flatten
 order: chformal -remove c:a_write_limit
-limit: chformal -remove c:a_aw_in_order c:a_w_in_order c:*a_resp_err c:*a_resp_after_b c:*a_err_*
+limit: chformal -remove c:*a_aw_in_order c:*a_w_in_order c:*a_resp_err c:*a_resp_after_b c:*a_err_*
 opt -fast
 memory_map
 opt -fast

@@ -6,29 +6,31 @@
 module dbs_mem_write_formal
   import dbs_pkg::*;
 #(
+    parameter bit                           FULL_SIZE   = 1'b0,
     parameter int unsigned                  ID_W        = 4,
     parameter logic        [WR_STREAMS-1:0] ACTIVE      = '1,
     parameter int unsigned                  LINE_FREE_W = 2
 ) (
-    input logic                              i_clk,
-    input logic                              i_rst_n,
-    input logic [WR_STREAMS-1:0]             i_cmd_valid,
-    input logic [WR_STREAMS-1:0][ADDR_W-8:0] i_cmd_line,
-    input logic [WR_STREAMS-1:0][       1:0] i_cmd_beat,
-    input logic [WR_STREAMS-1:0][       1:0] i_cmd_beats_m1,
-    input logic [WR_STREAMS-1:0][ JOB_W-1:0] i_cmd_job,
-    input logic [WR_STREAMS-1:0]             i_data_valid,
-    input logic [WR_STREAMS-1:0][STRB_W-1:0] i_data_strb,
-    input logic                              i_awready,
-    input logic                              i_wready,
-    input logic                              i_bvalid,
-    input logic [      ID_W-1:0]             i_bid,
-    input logic [           1:0]             i_bresp,
-    input logic                              i_watch
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic     [WR_STREAMS-1:0] i_cmd_valid,
+    input wr_cmd_t  [WR_STREAMS-1:0] i_cmd,
+    input logic     [WR_STREAMS-1:0] i_data_valid,
+    input wr_data_t [WR_STREAMS-1:0] i_data,
+    input logic                      i_awready,
+    input logic                      i_wready,
+    input logic                      i_bvalid,
+    input logic     [      ID_W-1:0] i_bid,
+    input logic     [           1:0] i_bresp,
+    input logic                      i_watch
 );
 
+  // FULL_SIZE selects the job on the shipped package. It proves only the write
+  // limit, from invariants that hold for any tag count, and leaves the client
+  // commands and data free. The other job, on the reduced package, follows one
+  // command through the port and checks order and response routing.
   localparam int unsigned TAG_W = 4;
-  localparam int unsigned COUNT_W = 7;
+  localparam int unsigned COUNT_W = FULL_SIZE ? 8 : 7;
   localparam int unsigned BEAT_ADDR_W = ADDR_W - BEAT_SHIFT;
 
   // ---------------------------------------------------------------------------
@@ -63,18 +65,24 @@ module dbs_mem_write_formal
   logic                                    bready;
   logic     [WR_STREAMS-1:0][   TAG_W-1:0] data_seq_r;
 
-  // Every data beat carries its stream and its running number in the stream.
+  // On the reduced package the beats are aligned, and every data beat carries
+  // its stream and its running number in the stream.
   for (genvar stream = 0; stream < WR_STREAMS; stream++) begin : g_client
-    assign wr_cmd[stream] = '{
-            addr: {i_cmd_line[stream], i_cmd_beat[stream], BEAT_SHIFT'(0)},
-            beats_m1: i_cmd_beats_m1[stream],
-            job: i_cmd_job[stream]
-        };
-    assign wr_data[stream] = '{
-            data: DATA_W'({data_seq_r[stream], TAG_W'(stream)}),
-            strb: i_data_strb[stream],
-            last: 1'b0
-        };
+    if (FULL_SIZE) begin : g_free
+      assign wr_cmd[stream]  = i_cmd[stream];
+      assign wr_data[stream] = i_data[stream];
+    end else begin : g_tagged
+      assign wr_cmd[stream] = '{
+              addr: {i_cmd[stream].addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)},
+              beats_m1: i_cmd[stream].beats_m1,
+              job: i_cmd[stream].job
+          };
+      assign wr_data[stream] = '{
+              data: DATA_W'({data_seq_r[stream], TAG_W'(stream)}),
+              strb: i_data[stream].strb,
+              last: 1'b0
+          };
+    end
   end
 
   dbs_mem_write #(
@@ -179,42 +187,6 @@ module dbs_mem_write_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Environment
-  // ---------------------------------------------------------------------------
-
-  // Only an initial value can mark the first step of a formal trace
-  /* verilator lint_off PROCASSINIT */
-  logic started_r = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  m_reset_first :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
-
-  // Bursts stay inside one line
-  for (genvar stream = 0; stream < WR_STREAMS; stream++) begin : g_cmd_rule
-    m_cmd_in_line :
-    assume property (@(posedge i_clk)
-        ({1'b0, i_cmd_beat[stream]} + {1'b0, i_cmd_beats_m1[stream]}) < 3'(LINE_BEATS));
-  end
-
-  // Streams outside ACTIVE stay quiet, and the line addresses use only their
-  // low LINE_FREE_W bits, to keep the solver within the time budget.
-  m_active :
-  assume property (@(posedge i_clk) (i_cmd_valid & ~ACTIVE) == '0);
-
-  for (genvar stream = 0; stream < WR_STREAMS; stream++) begin : g_line_rule
-    m_line_small :
-    assume property (@(posedge i_clk) (i_cmd_line[stream] >> LINE_FREE_W) == '0);
-  end
-
-  // A response comes only for a burst whose address has been taken
-  m_b_known :
-  assume property (@(posedge i_clk) !i_bvalid || ((i_bid < ID_W'(WR_STREAMS))
-      && (id_open_r[STREAM_W'(i_bid)] != '0)));
-
-  // ---------------------------------------------------------------------------
   // Watched command
   // ---------------------------------------------------------------------------
 
@@ -310,82 +282,155 @@ module dbs_mem_write_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Properties
+  // Environment
   // ---------------------------------------------------------------------------
 
-  logic [TAG_W-1:0] expect_seq;
-  logic             cmd_onehot;
-  logic             resp_onehot;
+  // Only an initial value can mark the first step of a formal trace
+  /* verilator lint_off PROCASSINIT */
+  logic started_r = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
-  assign expect_seq  = watch_first_r + TAG_W'(watch_beat_r);
-  assign cmd_onehot  = ((cmd_fire & (cmd_fire - 1'b1)) == '0);
-  assign resp_onehot = ((resp_valid & (resp_valid - 1'b1)) == '0);
+  always_ff @(posedge i_clk) started_r <= 1'b1;
 
-  a_cmd_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_onehot);
+  m_reset_first :
+  assume property (@(posedge i_clk) started_r || !i_rst_n);
 
-  // The watched burst is the address that follows the ones taken before it
-  a_aw_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(watch_aw_r && (aw_ahead_r == '0) && awvalid && !((awid == ID_W'(watch_stream_r))
-      && (awaddr[ADDR_W-1:BEAT_SHIFT] == watch_addr_r) && (awlen == 8'(watch_beats_m1_r)))));
+  if (FULL_SIZE) begin : g_full_env
+    // A response needs an open burst. Its ID and the client commands are left
+    // free, which covers every client and every order of responses.
+    m_b_after_aw :
+    assume property (@(posedge i_clk) !i_bvalid || (port_open_r != '0));
+  end else begin : g_reduced_env
+    // Bursts stay inside one line
+    for (genvar stream = 0; stream < WR_STREAMS; stream++) begin : g_cmd_rule
+      m_cmd_in_line :
+      assume property (@(posedge i_clk)
+          ({1'b0, wr_cmd[stream].addr[LINE_SHIFT-1:BEAT_SHIFT]} + {1'b0, wr_cmd[stream].beats_m1})
+          < 3'(LINE_BEATS));
+    end
 
-  // Its beats follow the bursts taken before it, whole and in client order
-  a_w_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(watch_w_r && (w_ahead_r == '0) && wvalid && !((wdata[TAG_W-1:0] == TAG_W'(watch_stream_r))
-      && (wdata[2*TAG_W-1:TAG_W] == expect_seq) && (wlast == (watch_beat_r == watch_beats_m1_r)))));
+    // Streams outside ACTIVE stay quiet, and the line addresses use only their
+    // low LINE_FREE_W bits, to keep the solver within the time budget.
+    m_active :
+    assume property (@(posedge i_clk) (i_cmd_valid & ~ACTIVE) == '0);
 
-  // Its response reaches its own stream after the responses before it
-  a_resp_after_b :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(watch_resp_fire && !watch_b_seen_r));
+    for (genvar stream = 0; stream < WR_STREAMS; stream++) begin : g_line_rule
+      m_line_small :
+      assume property (@(posedge i_clk)
+          (wr_cmd[stream].addr[ADDR_W-1:LINE_SHIFT] >> LINE_FREE_W) == '0);
+    end
 
-  a_resp_err :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(watch_resp_fire && (resp_err[watch_stream_r] != watch_b_err_r)));
-
-  a_err_report :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(watch_resp_fire && watch_b_err_r && !(err_valid && err.is_write
-      && (err.stream == watch_stream_r) && (err.job == watch_job_r)
-      && (err.addr[ADDR_W-1:BEAT_SHIFT] == watch_addr_r))));
-
-  a_resp_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) resp_onehot);
-
-  a_err_with_resp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_valid == (resp_err != '0));
-
-  for (genvar stream = 0; stream < WR_STREAMS; stream++) begin : g_stream_check
-    a_inflight :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        COUNT_W'(inflight[stream]) == (resp_open_r[stream] - COUNT_W'(resp_valid[stream])));
-
-    a_resp_expected :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(resp_valid[stream] && (resp_open_r[stream] == '0)));
+    // A response comes only for a burst whose address has been taken
+    m_b_known :
+    assume property (@(posedge i_clk) !i_bvalid || ((i_bid < ID_W'(WR_STREAMS))
+        && (id_open_r[STREAM_W'(i_bid)] != '0)));
   end
+
+  // ---------------------------------------------------------------------------
+  // Limit
+  // ---------------------------------------------------------------------------
 
   // Outstanding bursts at the port
   a_write_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_open_r <= COUNT_W'(MAX_WR_OUT));
 
-  a_aw_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(awvalid && !((awaddr[BEAT_SHIFT-1:0] == '0) && (awlen < 8'(LINE_BEATS))
-      && (({1'b0, awaddr[LINE_SHIFT-1:BEAT_SHIFT]} + {1'b0, awlen[1:0]}) < 3'(LINE_BEATS)))));
-
-  a_bready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bready);
-
   // ---------------------------------------------------------------------------
-  // Reachability
+  // Size-independent invariants
   // ---------------------------------------------------------------------------
 
-  c_write_limit :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) port_open_r == COUNT_W'(MAX_WR_OUT));
+  if (FULL_SIZE) begin : g_full_check
+    // Commands taken and not yet retired are the bursts at the port, those
+    // still in the address skid and the response in the retire register. Every
+    // taken command holds one tag, and a retire frees at most one.
+    logic [COUNT_W-1:0] skid_count;
+    logic [COUNT_W-1:0] taken_open;
+    logic [COUNT_W-1:0] free_count;
 
-  c_watch_error :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) watch_resp_fire && watch_b_err_r);
+    assign skid_count = COUNT_W'(u_dut.u_aw_skid.main_valid_r) + COUNT_W'(u_dut.u_aw_skid.skid_valid_r);
+    assign taken_open = COUNT_W'(u_dut.out_count_r);
+    assign free_count = COUNT_W'($countones(u_dut.free_r));
+
+    a_taken_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        taken_open == (port_open_r + skid_count + COUNT_W'(u_dut.b_valid_r)));
+
+    a_tags_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (taken_open + free_count) <= COUNT_W'(MAX_WR_OUT));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Order and response routing
+  // ---------------------------------------------------------------------------
+
+  if (!FULL_SIZE) begin : g_order_check
+    logic [TAG_W-1:0] expect_seq;
+    logic             cmd_onehot;
+    logic             resp_onehot;
+
+    assign expect_seq  = watch_first_r + TAG_W'(watch_beat_r);
+    assign cmd_onehot  = ((cmd_fire & (cmd_fire - 1'b1)) == '0);
+    assign resp_onehot = ((resp_valid & (resp_valid - 1'b1)) == '0);
+
+    a_cmd_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_onehot);
+
+    // The watched burst is the address that follows the ones taken before it
+    a_aw_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(watch_aw_r && (aw_ahead_r == '0) && awvalid && !((awid == ID_W'(watch_stream_r))
+        && (awaddr[ADDR_W-1:BEAT_SHIFT] == watch_addr_r) && (awlen == 8'(watch_beats_m1_r)))));
+
+    // Its beats follow the bursts taken before it, whole and in client order
+    a_w_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(watch_w_r && (w_ahead_r == '0) && wvalid && !((wdata[TAG_W-1:0] == TAG_W'(watch_stream_r))
+        && (wdata[2*TAG_W-1:TAG_W] == expect_seq) && (wlast == (watch_beat_r == watch_beats_m1_r)))));
+
+    // Its response reaches its own stream after the responses before it
+    a_resp_after_b :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(watch_resp_fire && !watch_b_seen_r));
+
+    a_resp_err :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(watch_resp_fire && (resp_err[watch_stream_r] != watch_b_err_r)));
+
+    a_err_report :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(watch_resp_fire && watch_b_err_r && !(err_valid && err.is_write
+        && (err.stream == watch_stream_r) && (err.job == watch_job_r)
+        && (err.addr[ADDR_W-1:BEAT_SHIFT] == watch_addr_r))));
+
+    a_resp_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) resp_onehot);
+
+    a_err_with_resp :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) err_valid == (resp_err != '0));
+
+    for (genvar stream = 0; stream < WR_STREAMS; stream++) begin : g_stream_check
+      a_inflight :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          COUNT_W'(inflight[stream]) == (resp_open_r[stream] - COUNT_W'(resp_valid[stream])));
+
+      a_resp_expected :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(resp_valid[stream] && (resp_open_r[stream] == '0)));
+    end
+
+    a_aw_line :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(awvalid && !((awaddr[BEAT_SHIFT-1:0] == '0) && (awlen < 8'(LINE_BEATS))
+        && (({1'b0, awaddr[LINE_SHIFT-1:BEAT_SHIFT]} + {1'b0, awlen[1:0]}) < 3'(LINE_BEATS)))));
+
+    a_bready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) bready);
+
+    // Reachability
+    c_write_limit :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) port_open_r == COUNT_W'(MAX_WR_OUT));
+
+    c_watch_error :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) watch_resp_fire && watch_b_err_r);
+  end
 
 endmodule

@@ -17,8 +17,8 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top dbs_mem_write_full_formal -D FORMAL dbs_pkg.sv dbs_ram_1r1w.sv dbs_fifo.sv dbs_skid.sv dbs_rr_arb.sv dbs_mem_write.sv dbs_mem_write_full_formal.sv
-prep -top dbs_mem_write_full_formal
+read_slang --top dbs_mem_write_formal -D FORMAL -G FULL_SIZE=1 dbs_pkg.sv dbs_ram_1r1w.sv dbs_fifo.sv dbs_skid.sv dbs_rr_arb.sv dbs_mem_write.sv dbs_mem_write_formal.sv
+prep -top dbs_mem_write_formal
 flatten
 opt -fast
 memory_map
@@ -31,4 +31,4 @@ rtl/common/dbs_fifo.sv
 rtl/common/dbs_skid.sv
 rtl/common/dbs_rr_arb.sv
 rtl/mem/dbs_mem_write.sv
-formal/dbs_mem_write_full_formal.sv
+formal/dbs_mem_write_formal.sv
