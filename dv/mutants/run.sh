@@ -120,6 +120,33 @@ classify() {
 }
 
 # -----------------------------------------------------------------------------
+# Copy and timed test
+# -----------------------------------------------------------------------------
+# A baseline or a row runs in its own copy, with its log, time and status files
+# beside the copy.
+copy_tree() {
+  local copy=$1
+  rm -rf "$copy" "$copy.time"
+  mkdir -p "$copy"
+  git ls-files -z | xargs -0 cp --parents -t "$copy"
+}
+
+# Prints the exit status of the test command. Its user and system seconds go
+# to the time file.
+run_test() {
+  local copy=$1 test=$2 log=$3
+  # shellcheck disable=SC2086
+  {
+    TIMEFORMAT='%U %S'
+    time {
+      MUTANT_COPY_ROOT="$product/$copy" timeout "$limit" make -C "$copy" $test >"$log" 2>&1
+      echo $? >"$copy.status"
+    }
+  } 2>"$copy.time"
+  cat "$copy.status"
+}
+
+# -----------------------------------------------------------------------------
 # Baseline of one test command
 # -----------------------------------------------------------------------------
 # Every test command first runs on an unmutated copy. A row counts as killed
@@ -130,32 +157,20 @@ base_key() {
 
 run_base() {
   local test=$1
-  local key copy log timing start status result wall cpu
+  local key copy status result start wall cpu
   key=$(base_key "$test")
   copy="$root/base-$key"
-  log="$copy.log"
-  timing="$copy.time"
 
   start=$(date +%s)
-  rm -rf "$copy" "$timing"
-  mkdir -p "$copy"
-  git ls-files -z | xargs -0 cp --parents -t "$copy"
-  # shellcheck disable=SC2086
-  {
-    TIMEFORMAT='%U %S'
-    time {
-      MUTANT_COPY_ROOT="$product/$copy" timeout "$limit" make -C "$copy" $test >"$log" 2>&1
-      echo $? >"$copy.status"
-    }
-  } 2>"$timing"
-  status=$(cat "$copy.status")
+  copy_tree "$copy"
+  status=$(run_test "$copy" "$test" "$copy.log")
   result=passed
   [ "$status" -eq 0 ] || result=failed
   wall=$(($(date +%s) - start))
-  cpu=$(awk '{printf "%.0f", $1 + $2}' "$timing" 2>/dev/null)
+  cpu=$(awk '{printf "%.0f", $1 + $2}' "$copy.time" 2>/dev/null)
   rm -rf "$copy"
   printf '%s\t%s\t%s\t%s\t%s\t%s\n' "base-$key" 0 "base-$result" "$wall" "${cpu:-0}" "$test" \
-    >"$root/base-$key.result"
+    >"$copy.result"
   printf '%-4s %-12s %10s %5s s wall %5s s CPU  %s\n' base "$result" "" "$wall" "${cpu:-0}" "$test"
 }
 
@@ -164,13 +179,11 @@ run_base() {
 # -----------------------------------------------------------------------------
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 disposition=$7
-  local copy="$root/$id" log="$root/$id.log" timing="$root/$id.time"
+  local copy="$root/$id" log="$root/$id.log"
   local used result status start wall cpu
 
   start=$(date +%s)
-  rm -rf "$copy" "$timing"
-  mkdir -p "$copy"
-  git ls-files -z | xargs -0 cp --parents -t "$copy"
+  copy_tree "$copy"
   used=$(python3 dv/mutants/mutate.py apply "$copy" "$file" "$line" "$old" "$new")
 
   if [ "${used:-0}" -eq 0 ]; then
@@ -181,22 +194,14 @@ run_one() {
     echo "the test command failed on the unmutated copy: $test" >"$log"
     result=no-baseline
   elif [ "$disposition" = equivalent ]; then
-    { TIMEFORMAT='%U %S'; time prove "$copy" "$file" >"$log" 2>&1; } 2>"$timing"
+    { TIMEFORMAT='%U %S'; time prove "$copy" "$file" >"$log" 2>&1; } 2>"$copy.time"
     if grep -q "DONE (PASS" "$log"; then
       result=proved
     else
       result=unproved
     fi
   else
-    # shellcheck disable=SC2086
-    {
-      TIMEFORMAT='%U %S'
-      time {
-        MUTANT_COPY_ROOT="$product/$copy" timeout "$limit" make -C "$copy" $test >"$log" 2>&1
-        echo $? >"$root/$id.status"
-      }
-    } 2>"$timing"
-    status=$(cat "$root/$id.status")
+    status=$(run_test "$copy" "$test" "$log")
     result=$(classify "$log" "$status")
     if [ "$result" = survived ] && [ "${disposition%%:*}" = waived ]; then
       result=waived
@@ -204,10 +209,10 @@ run_one() {
   fi
 
   wall=$(($(date +%s) - start))
-  cpu=$(awk '{printf "%.0f", $1 + $2}' "$timing" 2>/dev/null)
+  cpu=$(awk '{printf "%.0f", $1 + $2}' "$copy.time" 2>/dev/null)
   rm -rf "$copy/build"
   printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$used" "$result" "$wall" "${cpu:-0}" "$test" \
-    >"$root/$id.result"
+    >"$copy.result"
   printf '%-4s %-12s line %-5s %5s s wall %5s s CPU  %s\n' "$id" "$result" "$used" "$wall" \
     "${cpu:-0}" "$test"
   if [ "$used" -ne 0 ] && [ "$used" -ne "$line" ]; then
