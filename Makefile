@@ -41,7 +41,7 @@ help:
 	@echo "make elab      Yosys structural checks of the whole design"
 	@echo "make test      unit and top-level tests"
 	@echo "make coverage  line, branch and cover point coverage of rtl/"
-	@echo "make test-top-perf, test-sort-perf, ratio   measurements (outside CI)"
+	@echo "make test-top-perf, test-top-load, test-sort-perf, ratio   measurements (outside CI)"
 	@echo "make synth     ASAP7 synthesis and timing (outside CI)"
 	@echo "make pnr       ASAP7 layout, unit by unit, and its report (outside CI)"
 	@echo "make pnr-report  table of the laid-out units, fails on any open check"

@@ -18,7 +18,7 @@ TB_TESTS      ?= smoke reviewer \
                  slot_reuse invariants transform_time coder_rate \
                  many_small_after_large mixed_block_sizes completion_ring_full scratch_exact \
                  ring_races abort_states timing_spread \
-                 reg_same_cycle stats_reset short_blocks throughput
+                 reg_same_cycle stats_reset short_blocks throughput sort_load
 TB_TESTS_TWO  ?= two_inst throughput_two
 
 # Measurement runs outside CI, with their own arguments
@@ -33,6 +33,7 @@ TB_C          := dv/bfm/dbs_axi_mem.c dv/tb/tb_util.c dv/model/dbs_model.c dv/mo
                  dv/model/dbs_model_dpi.c
 TB_DEPS       := $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh dv/tb/tests/tb_review_tests.svh \
                  dv/tb/tests/tb_closure_tests.svh dv/tb/tests/tb_perf_tests.svh \
+                 dv/tb/tests/tb_load_tests.svh \
                  dv/model/dbs_model_dpi.svh dv/bfm/dbs_axi_mem.h \
                  dv/model/dbs_model.h $(wildcard rtl/*/*.sv rtl/*/*/*.sv) $(wildcard $(TB_RTL_F)) \
                  $(COVERAGE_FLAG)
@@ -104,7 +105,7 @@ tb-force:
 # one to several hours.
 TB_LONG_TIMEOUT ?= 28800
 
-.PHONY: test-throughput test-ratio-top test-max-block
+.PHONY: test-throughput test-ratio-top test-max-block test-top-load
 
 test-throughput:
 	$(MAKE) test-top TB_TESTS=throughput_mib TB_TESTS_TWO=throughput_two_mib \
@@ -117,3 +118,10 @@ test-ratio-top: $(MODEL_BUILD_DIR)/dbs_cli
 
 test-max-block:
 	$(MAKE) test-top TB_TESTS="max_block max_block_zero" TB_TESTS_TWO= TB_TIMEOUT=$(TB_LONG_TIMEOUT)
+
+# Short blocks of every size and order sorted against the copy of 256 KiB
+# blocks, about half an hour
+test-top-load:
+	$(MAKE) --no-print-directory test-top TB_TESTS=sort_load_full TB_TESTS_TWO= \
+	  TB_TIMEOUT=$(TB_LONG_TIMEOUT)
+	@grep -h '^RESULT load ' $(TB_LOGS)/sort_load_full.log

@@ -1377,6 +1377,7 @@ module tb_top;
   `include "tb_review_tests.svh"
   `include "tb_closure_tests.svh"
   `include "tb_perf_tests.svh"
+  `include "tb_load_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1415,8 +1416,8 @@ module tb_top;
     if ($test$plusargs("axi_log")) u_mem.set_log(1'b1);
 
     reset_all(16);
-    if (!known_test(test_name) && !known_closure_test(test_name) && !known_perf_test(test_name))
-    begin
+    if (!known_test(test_name) && !known_closure_test(test_name) && !known_perf_test(test_name) &&
+        !known_load_test(test_name)) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
     end
