@@ -192,8 +192,8 @@ task automatic load_episode(input int unsigned large_n, input int large_code,
   longint unsigned pass_start;
   bit seen;
 
-  // Large block
-  large_job = new_job_at(0, large_n, 1, large_code, 1'b0, 0, 0);
+  // Large block, copied to a destination of random alignment
+  large_job = new_job_at(0, large_n, 1, large_code, 1'b0, 0, random_range(0, 127));
   fill(large_job.src, large_n, FILL_RANDOM, fill_seed);
   short_job = new_job_at(0, n, order, (n > 1024) ? 1 : 0, coin(), 0, 0);
   fill(short_job.src, n, FILL_RAMP, random32());
