@@ -255,6 +255,7 @@ task automatic load_report();
   real mean;
   real pass_mean;
   string during;
+  string setting;
   logic [31:0] data;
 
   // The last block's figure stays in the register
@@ -291,17 +292,18 @@ task automatic load_report();
         longint'(block.cycles) - longint'(expected), most, mean, full, pass_most, pass_mean,
         pass_full, block.aim_error);
 
+    if (block.is_large) setting = "as a large block";
+    else setting = $sformatf("during the %s of block %0d", during, b - 1);
     if (block.cycles != expected)
       fail($sformatf(
-           "seed %0d block %0d (job index %0d, tag %0d, n %0d, order %0d, sorted during the %s of block %0d): SORT_CYCLES %0d against T(n, k) = %0d, %0d cycles (%0.2f%%) over",
+           "seed %0d block %0d (job index %0d, tag %0d, n %0d, order %0d, sorted %s): SORT_CYCLES %0d against T(n, k) = %0d, off by %0d cycles (%0.2f%%)",
            seed,
            b,
            block.job_index,
            block.tag,
            block.n,
            block.order,
-           during,
-           b - 1,
+           setting,
            block.cycles,
            expected,
            longint'(block.cycles) - longint'(expected),
@@ -351,6 +353,7 @@ task automatic test_sort_load(input bit full_set);
   int kib;
   int lead;
   int code;
+  int write_latency;
   int unsigned fill_seed;
   longint unsigned copy_lead;
   longint unsigned accept_lag;
@@ -374,7 +377,9 @@ task automatic test_sort_load(input bit full_set);
     watchdog_limit = 8 * 1024 * longint'(kib) + 1_000_000;
   fill_seed = random32();
 
-  u_mem.set_latency(0, PERF_LATENCY, PERF_LATENCY);
+  // A write response latency above the specification's probes the margin
+  if (!$value$plusargs("load_write_latency=%d", write_latency)) write_latency = PERF_LATENCY;
+  u_mem.set_latency(0, PERF_LATENCY, write_latency);
   engine_init(0, code);
   clear_counts();
   load_arm();
