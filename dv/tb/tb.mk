@@ -120,7 +120,7 @@ test-max-block:
 	$(MAKE) test-top TB_TESTS="max_block max_block_zero" TB_TESTS_TWO= TB_TIMEOUT=$(TB_LONG_TIMEOUT)
 
 # Short blocks of every size and order sorted against the copy of 256 KiB
-# blocks, about half an hour
+# blocks, about 22 minutes of one core
 test-top-load:
 	$(MAKE) --no-print-directory test-top TB_TESTS=sort_load_full TB_TESTS_TWO= \
 	  TB_TIMEOUT=$(TB_LONG_TIMEOUT)
