@@ -40,6 +40,9 @@ module tb_dbs_code_lane;
   );
 
   localparam int LATENCY = 200;
+  localparam int FLUSH_LATENCY = 1500;
+  localparam int STOP_LATENCY_MIN = 2;
+  localparam int STOP_LATENCY_MAX = 4;
   localparam int READ_SLOTS = 2;
   localparam int WRITE_HOLD = 20000;
   localparam int GEN_TEXT = 0;
@@ -95,6 +98,7 @@ module tb_dbs_code_lane;
   logic                     wr_data_ready;
   wr_data_t                 wr_data;
   logic                     wr_resp_valid;
+  logic                     wr_resp_err;
   logic      [WR_CNT_W-1:0] wr_inflight;
 
   dbs_code_lane u_dut (
@@ -122,7 +126,7 @@ module tb_dbs_code_lane;
       .i_wr_data_ready(wr_data_ready),
       .o_wr_data      (wr_data),
       .i_wr_resp_valid(wr_resp_valid),
-      .i_wr_resp_err  (1'b0),
+      .i_wr_resp_err  (wr_resp_err),
       .i_wr_inflight  (wr_inflight)
   );
 
@@ -140,6 +144,45 @@ module tb_dbs_code_lane;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Memory errors and the scheduler's stop
+  // ---------------------------------------------------------------------------
+  typedef enum {
+    FAULT_NONE,
+    FAULT_READ_FIRST,
+    FAULT_READ_MID,
+    FAULT_READ_LAST,
+    FAULT_WRITE_FIRST,
+    FAULT_WRITE_FLUSH,
+    FAULT_WRITE_LAST
+  } fault_e;
+
+  fault_e fault;
+  longint fault_burst;
+  bit     fault_done;
+  int     stop_delay;
+  int     stop_after;
+  longint stop_due;
+  bit     stop_on_last;
+  int     error_reports;
+  int     resp_latency;
+
+  // The stop follows an error report by the scheduler's latency
+  function automatic void report_error(input longint at);
+    error_reports++;
+    if ((stop_due < 0) || (at + stop_delay < stop_due)) stop_due = at + stop_delay;
+  endfunction
+
+  // Port events of the current command
+  longint    first_beat_time;
+  longint    last_beat_time;
+  longint    last_offer_time;
+  longint    stop_time;
+  longint    res_time;
+  bit        stop_in_command;
+  bit        read_open;
+  code_res_t res_seen;
+
+  // ---------------------------------------------------------------------------
   // Read stream: 512-byte bursts into two buffer slots, 200 cycles each
   // ---------------------------------------------------------------------------
   typedef struct {
@@ -148,6 +191,7 @@ module tb_dbs_code_lane;
     bit          last;
     bit          burst_end;
     int          burst;
+    bit          err;
   } beat_t;
 
   beat_t  rd_beats     [$];
@@ -163,6 +207,7 @@ module tb_dbs_code_lane;
     payload      = '0;
     payload.keep = beat.keep;
     payload.last = beat.last;
+    payload.err  = beat.err;
     for (int i = 0; i < 32; i++) begin
       automatic longint a = beat.addr + i;
       payload.data[8*i+:8] = mem.exists(a) ? mem[a] : 8'hA5;
@@ -175,6 +220,13 @@ module tb_dbs_code_lane;
     longint stop_addr = addr + len;
     longint a = first;
     int     burst = bursts_total;
+    int     last_burst = int'(((stop_addr - 1) >> 9) - (addr >> 9));
+    case (fault)
+      FAULT_READ_FIRST: fault_burst = bursts_total;
+      FAULT_READ_MID:   fault_burst = bursts_total + last_burst / 2;
+      FAULT_READ_LAST:  fault_burst = bursts_total + last_burst;
+      default:          fault_burst = -1;
+    endcase
     while (a < stop_addr) begin
       beat_t beat;
       beat.addr = a;
@@ -184,6 +236,7 @@ module tb_dbs_code_lane;
       beat.last      = (a + 32 >= stop_addr);
       beat.burst_end = beat.last || (((a + 32) % 512) == 0);
       beat.burst     = burst;
+      beat.err       = (burst == fault_burst);
       rd_beats.push_back(beat);
       if (beat.burst_end) burst++;
       a += 32;
@@ -200,6 +253,7 @@ module tb_dbs_code_lane;
       bursts_total = 0;
       slots_used   = 0;
       busy_until   = 0;
+      stop <= 1'b0;
     end else begin
       automatic bit keep_valid = 1'b0;
       if (rd_req_valid && rd_req_ready) begin
@@ -229,7 +283,17 @@ module tb_dbs_code_lane;
 
       // Burst issue into free slots
       if ((burst_arrival.size() < bursts_total) && (slots_used < READ_SLOTS)) begin
-        burst_arrival.push_back(now + LATENCY);
+        // A failing burst is reported with its first beat, and its beats are
+        // handed out only after the last one has arrived.
+        if (burst_arrival.size() == fault_burst) begin
+          automatic int beats = 0;
+          foreach (rd_beats[k]) if (rd_beats[k].burst == fault_burst) beats++;
+          burst_arrival.push_back(now + LATENCY + beats);
+          if (stop_on_last) error_reports++;
+          else report_error(now + LATENCY);
+        end else begin
+          burst_arrival.push_back(now + LATENCY);
+        end
         slots_used++;
       end
 
@@ -242,11 +306,21 @@ module tb_dbs_code_lane;
           ) < rd_data_rate)) begin
         rd_data_valid <= 1'b1;
         rd_data       <= beat_payload(rd_beats[0]);
+        if (stop_on_last && rd_beats[0].last) stop_due = now;
       end else begin
         rd_data_valid <= 1'b0;
       end
 
       rd_req_ready <= !rd_busy && ($urandom_range(99) < rd_req_rate);
+
+      // Scheduler stop, held until the result is taken
+      if (cmd_valid && cmd_ready && (stop_after >= 0)) stop_due = now + stop_after;
+      if (res_valid && res_ready) begin
+        stop <= 1'b0;
+        stop_due = -1;
+      end else if ((stop_due >= 0) && (now >= stop_due)) begin
+        stop <= 1'b1;
+      end
     end
   end
 
@@ -263,6 +337,7 @@ module tb_dbs_code_lane;
 
   wcmd_t  wr_cmds      [$];
   longint resp_due     [$];
+  longint resp_end     [$];
   logic   wr_data_pick;
   int     wr_commands;
   int     wr_beats;
@@ -274,9 +349,11 @@ module tb_dbs_code_lane;
       wr_cmd_ready  <= 1'b0;
       wr_data_pick  <= 1'b0;
       wr_resp_valid <= 1'b0;
+      wr_resp_err   <= 1'b0;
       wr_inflight   <= '0;
       wr_cmds.delete();
       resp_due.delete();
+      resp_end.delete();
     end else begin
       automatic int accepted = 0;
       if (wr_cmd_valid && wr_cmd_ready) begin
@@ -309,16 +386,34 @@ module tb_dbs_code_lane;
         end
         wr_cmds[0].sent++;
         if (wr_data.last) begin
-          resp_due.push_back(now + LATENCY);
+          resp_due.push_back(now + resp_latency);
+          resp_end.push_back(beat_addr + 32);
           void'(wr_cmds.pop_front());
         end
       end
 
+      // Responses, one of them failing when a write fault is set
       if ((resp_due.size() != 0) && (resp_due[0] <= now)) begin
+        automatic longint end_addr = resp_end.pop_front();
+        automatic bit     fail = 1'b0;
         void'(resp_due.pop_front());
+        if (!fault_done) begin
+          case (fault)
+            FAULT_WRITE_FIRST: fail = 1'b1;
+            FAULT_WRITE_FLUSH: fail = (last_beat_time >= 0);
+            FAULT_WRITE_LAST:  fail = (end_addr >= write_high);
+            default:           fail = 1'b0;
+          endcase
+        end
+        if (fail) begin
+          fault_done = 1'b1;
+          report_error(now);
+        end
         wr_resp_valid <= 1'b1;
+        wr_resp_err   <= fail;
       end else begin
         wr_resp_valid <= 1'b0;
+        wr_resp_err   <= 1'b0;
       end
       wr_inflight  <= wr_inflight + WR_CNT_W'(accepted) - WR_CNT_W'(wr_resp_valid);
       wr_cmd_ready <= ($urandom_range(99) < wr_cmd_rate);
@@ -327,36 +422,51 @@ module tb_dbs_code_lane;
   end
 
   // ---------------------------------------------------------------------------
-  // Probes: decisions and statistics resets of the current command
+  // Port events and the result handshake
   // ---------------------------------------------------------------------------
-  longint decisions;
-  longint first_decision;
-  longint last_decision;
-  int     token_index;
-  int     dut_resets     [$];
-
+  // The events are cleared as the lane takes its command, because run_job
+  // sets up the next command in the time step of the last result handshake.
   always @(posedge clk) begin
-    if (!u_dut.datapath_rst_n) begin
-      decisions   = 0;
-      token_index = 0;
-      dut_resets.delete();
-    end else begin
-      if (u_dut.u_range_coder.u_encoder.code_fire && !u_dut.u_range_coder.u_encoder.code_flush_r)
-      begin
-        if (decisions == 0) first_decision = now;
-        last_decision = now;
-        decisions++;
+    if (rst_n && cmd_valid && cmd_ready) begin
+      first_beat_time = -1;
+      last_beat_time  = -1;
+      last_offer_time = -1;
+      stop_time       = -1;
+      res_time        = -1;
+      stop_in_command = 1'b0;
+      read_open       = 1'b0;
+    end else if (rst_n) begin
+      if (rd_req_valid && rd_req_ready) read_open = 1'b1;
+
+      // A cancel ends the request, and so does its last beat
+      if (rd_cancel) begin
+        if (!read_open) error("read cancel without an open request");
+        read_open = 1'b0;
       end
-      if (u_dut.u_range_coder.token_load && u_dut.u_range_coder.stat_valid_r) begin
-        if (u_dut.u_range_coder.fire) dut_resets.push_back(token_index);
-        token_index++;
+      if (rd_data_valid && rd_data_ready) begin
+        if (first_beat_time < 0) first_beat_time = now;
+        if (rd_data.last) begin
+          last_beat_time = now;
+          read_open      = 1'b0;
+        end
       end
+      if (rd_data_valid && rd_data.last && (last_offer_time < 0)) last_offer_time = now;
+
+      if (stop && (stop_time < 0)) stop_time = now;
+      if (stop && !cmd_ready && !res_valid) stop_in_command = 1'b1;
+
+      if (res_valid && (res_time < 0)) begin
+        res_time = now;
+        res_seen = res;
+        if (rd_req_valid || read_open) error("result offered with the read request open");
+      end
+      if (res_valid && (res != res_seen)) error("result changed while offered");
     end
   end
 
-  // Nothing moves between commands
+  // Nothing moves between commands or while the result waits
   always @(posedge clk) begin
-    if (rst_n && cmd_ready && (wr_cmd_valid || wr_data_valid || rd_req_valid)) begin
+    if (rst_n && (cmd_ready || res_valid) && (wr_cmd_valid || wr_data_valid || rd_req_valid)) begin
       error("lane traffic while idle");
     end
   end
@@ -365,16 +475,17 @@ module tb_dbs_code_lane;
   // One command
   // ---------------------------------------------------------------------------
   typedef struct {
-    string name;
-    int    start;
-    int    count;
-    bit    sc;
-    int    l_offset;
-    int    out_offset;
-    int    limit;
-    int    stop_after;
-    bit    verbose;
-    bit    quiet;
+    string  name;
+    int     start;
+    int     count;
+    bit     sc;
+    int     l_offset;
+    int     out_offset;
+    int     limit;
+    int     stop_after;
+    fault_e fault;
+    bit     verbose;
+    bit     quiet;
   } job_t;
 
   int result_cycles;
@@ -389,6 +500,7 @@ module tb_dbs_code_lane;
     j.out_offset = $urandom_range(127);
     j.limit      = 32'h0100_0000;
     j.stop_after = -1;
+    j.fault      = FAULT_NONE;
     j.verbose    = 0;
     j.quiet      = 0;
     return j;
@@ -406,6 +518,24 @@ module tb_dbs_code_lane;
     return 1'b0;
   endfunction
 
+  // The stop lands at the point of the block that the fault names
+  function automatic string fault_point(input job_t j);
+    bit before_first = (first_beat_time < 0) || (first_beat_time >= stop_time);
+    bit before_last = (last_beat_time < 0) || (last_beat_time >= stop_time);
+    if ((j.fault != FAULT_NONE) && (j.fault != FAULT_WRITE_LAST) && !stop_in_command) begin
+      return "the stop came after the result";
+    end
+    case (j.fault)
+      FAULT_READ_FIRST: if (!before_first) return "a beat was taken before the stop";
+      FAULT_READ_MID, FAULT_WRITE_FIRST:
+      if (before_first || !before_last) return "the stop was not between the first and last beat";
+      FAULT_READ_LAST: if (stop_time != last_offer_time) return "the stop missed the last beat";
+      FAULT_WRITE_FLUSH: if (before_last) return "the stop came before the last beat";
+      default: ;
+    endcase
+    return "";
+  endfunction
+
   task automatic run_job(input job_t j);
     longint    l_addr = L_BASE + j.l_offset;
     longint    out_addr = OUT_BASE + j.out_offset;
@@ -414,6 +544,7 @@ module tb_dbs_code_lane;
     longint    result_time;
     bit        ok = 1;
     int        errors_before = errors;
+    string     point;
     code_res_t result;
 
     result_cycles = 0;
@@ -429,15 +560,23 @@ module tb_dbs_code_lane;
       failed++;
       return;
     end
-    write_low   = out_addr;
-    write_high  = out_addr + ((model_length < j.limit) ? model_length : j.limit);
-    rd_requests = 0;
-    rd_cancels  = 0;
-    decisions   = 0;
-    token_index = 0;
-    dut_resets.delete();
-    wr_commands = 0;
-    wr_beats    = 0;
+    write_low     = out_addr;
+    write_high    = out_addr + ((model_length < j.limit) ? model_length : j.limit);
+    rd_requests   = 0;
+    rd_cancels    = 0;
+    wr_commands   = 0;
+    wr_beats      = 0;
+
+    // Faults and stop
+    fault         = j.fault;
+    fault_burst   = -1;
+    fault_done    = 1'b0;
+    stop_delay    = $urandom_range(STOP_LATENCY_MAX, STOP_LATENCY_MIN);
+    stop_after    = j.stop_after;
+    stop_due      = -1;
+    stop_on_last  = (j.fault == FAULT_READ_LAST);
+    error_reports = 0;
+    resp_latency  = (j.fault == FAULT_WRITE_FLUSH) ? FLUSH_LATENCY : LATENCY;
 
     // Command
     @(posedge clk);
@@ -460,9 +599,8 @@ module tb_dbs_code_lane;
     accept_time = now;
     cmd_valid <= 1'b0;
 
-    // Result, with an optional stop
+    // Result
     while (!res_valid) begin
-      if ((j.stop_after >= 0) && (now - accept_time >= j.stop_after)) stop <= 1'b1;
       @(posedge clk);
       if (now - accept_time > 64 * longint'(j.count) + 400000) begin
         $display("FAIL %s: no result", j.name);
@@ -476,7 +614,9 @@ module tb_dbs_code_lane;
     res_ready <= 1'b1;
     @(posedge clk);
     res_ready <= 1'b0;
-    stop      <= 1'b0;
+    fault         = FAULT_NONE;
+    stop_after    = -1;
+    stop_on_last  = 1'b0;
     result_cycles = int'(result_time - accept_time);
 
     // Checks
@@ -488,7 +628,25 @@ module tb_dbs_code_lane;
       $display("FAIL %s: memory traffic left after the result", j.name);
       ok = 0;
     end
-    if (j.stop_after >= 0) begin
+    if ((j.fault != FAULT_NONE) && (error_reports == 0)) begin
+      $display("FAIL %s: no error was reported", j.name);
+      ok = 0;
+    end
+    point = fault_point(j);
+    if (point != "") begin
+      $display("FAIL %s: %s (stop %0d, first beat %0d, last beat %0d, result %0d)", j.name, point,
+               stop_time - accept_time, first_beat_time - accept_time,
+               last_beat_time - accept_time, res_time - accept_time);
+      ok = 0;
+    end
+    if ((j.stop_after >= 0) && !stop_in_command) begin
+      $display("FAIL %s: the stop came after the result", j.name);
+      ok = 0;
+    end
+
+    // A stop seen with the command open ends it stopped. A result offered
+    // before the stop stands and must be complete.
+    if (stop_in_command) begin
       if (!result.stopped) begin
         $display("FAIL %s: stopped not set", j.name);
         ok = 0;
@@ -513,26 +671,11 @@ module tb_dbs_code_lane;
         $display("FAIL %s: memory traffic for an empty quarter", j.name);
         ok = 0;
       end
-      if (decisions != tbc_lane_decisions()) begin
-        $display("FAIL %s: %0d decisions, model %0d", j.name, decisions, tbc_lane_decisions());
-        ok = 0;
-      end
-      if (dut_resets.size() != tbc_lane_resets()) begin
-        $display("FAIL %s: %0d statistics resets, model %0d", j.name, dut_resets.size(),
-                 tbc_lane_resets());
-        ok = 0;
-      end else begin
-        foreach (dut_resets[i]) begin
-          if (dut_resets[i] != tbc_lane_reset_token(i)) begin
-            $display("FAIL %s: reset after token %0d, model %0d", j.name, dut_resets[i],
-                     tbc_lane_reset_token(i));
-            ok = 0;
-          end
-        end
-      end
     end
 
-    // Every byte written is the model's byte at that offset
+    // Every byte written is the model's byte at that offset. The statistics
+    // resets and the decisions are not visible at the ports, and a reset at
+    // another token changes the bytes that follow it.
     for (int i = 0; i < model_length && ok; i++) begin
       longint a = out_addr + i;
       if (written.exists(a) && (mem[a] != 8'(tbc_lane_byte(i)))) begin
@@ -547,24 +690,33 @@ module tb_dbs_code_lane;
       return;
     end else if (ok) begin
       passed++;
-      $display("pass %s: %0d symbols, %0d bytes, %0d cycles%s", j.name, j.count, result.length,
-               result.cycles, (dut_resets.size() != 0) ? {", resets after tokens ", index_list(
-               dut_resets)} : "");
-      if (j.verbose && decisions > 0) begin
-        $display("     %s: %0.3f symbols/cycle, %0.3f decisions/cycle, %0.2f decisions/symbol,",
-                 j.name, real'(j.count) / result_cycles, real'(decisions) / result_cycles,
-                 real'(decisions) / j.count);
-        $display("     %s: %0.3f decisions/cycle between first and last decision", j.name,
-                 real'(decisions) / real'(last_decision - first_decision + 1));
+      if (j.fault != FAULT_NONE || j.stop_after >= 0) begin
+        $display("pass %s: %0d symbols, %0d bytes, %0d cycles, %s at cycle %0d%s", j.name, j.count,
+                 written.size(), result.cycles,
+                 result.stopped ? string'("stopped") : string'("stop after the result"),
+                 stop_time - accept_time,
+                 (rd_cancels != 0) ? string'(", read cancelled") : string'(""));
+      end else begin
+        $display("pass %s: %0d symbols, %0d bytes, %0d cycles%s", j.name, j.count, result.length,
+                 result.cycles,
+                 (tbc_lane_resets() != 0) ? {", model resets after tokens ", model_resets()} : "");
+      end
+      if (j.verbose && (tbc_lane_decisions() > 0)) begin
+        $display(
+            "     %s: %0.3f symbols/cycle, %0.3f model decisions/cycle, %0.2f decisions/symbol",
+            j.name, real'(j.count) / result_cycles, real'(tbc_lane_decisions()) / result_cycles,
+            real'(tbc_lane_decisions()) / j.count);
       end
     end else begin
       failed++;
     end
   endtask
 
-  function automatic string index_list(input int values[$]);
+  function automatic string model_resets();
     string text = "";
-    foreach (values[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", values[i])};
+    for (int i = 0; i < tbc_lane_resets(); i++) begin
+      text = {text, (i == 0) ? "" : " ", $sformatf("%0d", tbc_lane_reset_token(i))};
+    end
     return text;
   endfunction
 
@@ -590,10 +742,12 @@ module tb_dbs_code_lane;
     if (!$value$plusargs("job=%s", only)) only = "";
     void'($urandom(seed));
 
-    cmd_valid = 1'b0;
-    cmd       = '0;
-    res_ready = 1'b0;
-    stop      = 1'b0;
+    cmd_valid    = 1'b0;
+    cmd          = '0;
+    res_ready    = 1'b0;
+    stop_after   = -1;
+    stop_due     = -1;
+    resp_latency = LATENCY;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
@@ -693,6 +847,34 @@ module tb_dbs_code_lane;
     j.stop_after = 3000;
     run_job(j);
     run_job(job("after_stop_2", 0, 4000, 0));
+
+    // Read and write errors, each stop followed by a clean command
+    tbc_l_clear();
+    void'(tbc_l_append_text(seed + 7, 6000, 4, GEN_TEXT));
+    j       = job("read_error_before_first_beat", 0, 3000, 0);
+    j.fault = FAULT_READ_FIRST;
+    run_job(j);
+    run_job(job("after_read_error_1", 3000, 3000, 1));
+    j       = job("read_error_mid_block", 0, 3000, 1);
+    j.fault = FAULT_READ_MID;
+    run_job(j);
+    run_job(job("after_read_error_2", 3000, 3000, 0));
+    j       = job("read_error_last_beat", 0, 3000, 0);
+    j.fault = FAULT_READ_LAST;
+    run_job(j);
+    run_job(job("after_read_error_3", 3000, 3000, 1));
+    j       = job("write_error_mid_block", 0, 3000, 1);
+    j.fault = FAULT_WRITE_FIRST;
+    run_job(j);
+    run_job(job("after_write_error_1", 3000, 3000, 0));
+    j       = job("write_error_in_flush", 0, 3000, 0);
+    j.fault = FAULT_WRITE_FLUSH;
+    run_job(j);
+    run_job(job("after_write_error_2", 3000, 3000, 1));
+    j       = job("write_error_last_response", 0, 3000, 1);
+    j.fault = FAULT_WRITE_LAST;
+    run_job(j);
+    run_job(job("after_write_error_3", 3000, 3000, 0));
 
     // Throughput: the four quarters of a 64 KiB text block at order 4,
     // memory at full rate
