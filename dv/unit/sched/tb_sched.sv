@@ -718,7 +718,9 @@ module tb_sched;
   assign cmpl_ready = cmpl_ready_rand && !cmpl_hold;
 
   // Stops seen by the lane command issue in its issue cycle, which only a
-  // stop within a few cycles of the sort result reaches
+  // stop within a few cycles of the sort result reaches. The state register is
+  // read because a block dropped before its coding starts shows the same ports,
+  // with no lane command and an unchanged code cycle count.
   int unsigned issue_stops;
 
   always @(posedge clk) begin
