@@ -20,7 +20,7 @@ is fixed leaves the table.
      - Item
      - Reason or state
    * - K3
-     - Three of the 30 mutants of the table are equivalent and one is waived
+     - Three of the 32 mutants of the table are equivalent and one is waived
        (make mutants).
      - eqy proves M29, M32 and M33 equivalent. M16 changes the reset value of
        first_r in dbs_mem_read_stream, which is read only after an accepted
@@ -55,14 +55,15 @@ is fixed leaves the table.
        record phase, or after a read error, which the scheduler already ends
        with a stop.
    * - K8
-     - The coding lane testbench reads design internals to get the reset token
-       index and the decision count, and no test drives read or write error
-       flags into a coding lane. test-sched abort_at_issue reads the state
-       register of dbs_sched_code.
-     - Errors reach the lane only as a stop from the scheduler, which the
-       top-level slverr and decerr tests cover. The abort window of
-       abort_at_issue is two cycles wide and is not visible at the
-       scheduler's ports.
+     - Test abort_at_issue of make test-sched reads the state register of
+       dbs_sched_code to confirm that its abort reached the cycle of the lane
+       command issue. The range coder's own testbench reads coder internals to
+       list its statistics resets.
+     - The abort is placed from the sort result handshake at the scheduler's
+       ports, but a block dropped before its coding starts shows the same
+       ports as a block stopped in the issue cycle. The coding lane testbench
+       reads only the lane's ports and drives read and write errors at six
+       points of a block.
    * - K9
      - make test-sort-perf and make test-top-perf are not run in CI.
      - They take about 20 and about 13 minutes of one core. CI runs
@@ -79,11 +80,13 @@ is fixed leaves the table.
        CPU-minutes. The largest top-level tests are random_jobs, patterns and
        many_small_after_large, at 90 to 170 CPU-seconds each.
    * - K15
-     - dbs_read_requester has no testbench of its own.
-     - It is tested through dbs_key_former and dbs_record_reader in test-sort
-       and test-top. dv/mutants/draw.py would name test-common-dbs_read_requester
-       for a mutant drawn in it, and that target does not exist, so such a row
-       must name test-sort.
+     - A start of dbs_read_requester with i_empty low would send its request
+       even for a length of zero, which the memory master answers with no
+       beat, so the request would stay open.
+     - Both users set i_empty for exactly the regions of length zero, and the
+       assertion a_empty_for_zero_len in the requester checks this in every
+       test that runs it. Its own testbench (make test-common) does not drive
+       such a start.
    * - K16
      - Test ring_races places each IRQ_STATUS clear relative to the DONE event
        through the delays seen on o_irq, so it assumes that o_irq follows the
@@ -91,16 +94,20 @@ is fixed leaves the table.
      - The testbench sees only the ports. The o_irq trace matched a one-bit
        model of DONE at offsets -1, 0 and +1 at seeds 1, 2 and 3.
    * - K17
-     - The pass tail does not count write traffic of the coding lanes and the
-       copy of the previous block, which share the write port and the 64
-       outstanding write bursts. A block below 2,045 bytes sorted against heavy
-       coding writes could run past T(n, k).
-     - With the tail removed, every pass of blocks of 1 to 16,384 bytes
-       finished with at least 110 cycles to spare, without coding traffic. By
-       arithmetic, a 1 KiB ramp block overruns its first pass only if other
-       streams hold more than 16 of the 64 write bursts, against about 7 at
-       the documented copy and coding rates. A short block sorted against a
-       large block's coding was not simulated.
+     - The pass tail does not count the write bursts of the coding lanes and
+       the substream copy, which share the write port and the 64 outstanding
+       write bursts. For blocks below 2,045 bytes its margin therefore rests
+       on the rates of those streams.
+     - Tests sort_load (make test-top) and sort_load_full (make
+       test-top-load) sort ramp blocks of 1 to 2,048 bytes at orders 1, 4 and
+       8 while a block of random bytes is coded and while its substreams are
+       copied, with the first pass timed to the copy. Every block took exactly
+       T(n, k), with at most 4 write bursts held by other streams during the
+       coding and 11 during the copy. With the write response latency raised
+       from 200 to 260 cycles the copy held 14 bursts and a 1 KiB block at
+       order 1 ran 226 cycles past T(n, k). A slower memory may lengthen a
+       phase by specification section 2.7, so this shows the margin and is not
+       a failure.
    * - K18
      - The scatter lane's write properties (no byte outside its buckets, none
        twice, every byte by the end of the pass) are proven only to a depth of

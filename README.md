@@ -100,6 +100,7 @@ are listed in the following table.
 | `make test-top-perf` | transform_time at 1 MiB and order 4 with the spread at 64 KiB, and coder_rate at 1 MiB, at the top level |
 | `make test-sort-perf` | 1 MiB blocks at orders 4 and 8 and a 16 MiB block at order 2 on the sort engine |
 | `make ratio` | compressed size of the 4 MiB block set against bz2 level 9, on the model |
+| `make test-top-load` | sort_load_full: ramp blocks of 1, 1,024, 1,536, 2,044 and 2,048 bytes at orders 1, 4 and 8, each sorted against the substream copy of a 256 KiB block of random bytes, at the top level |
 
 ## Measured results
 
@@ -115,6 +116,8 @@ requirements' figure.
 | Coder throughput on the generated text at order 4, top level, 1 MiB | at least 0.5 bytes per cycle | 1.012 bytes per cycle (1,036,165 cycles) | `make test-top-perf` (coder_rate) |
 | Compressed size at order 6, 4 MiB blocks, generated text and log set (8 MiB each), model | at most 110% of bz2 level 9 | 94.45% | `make ratio` |
 | Compressed size at order 6, one 4 MiB block each of the text and log set, RTL top level | at most 110% of bz2 level 9 | 94.39% (text 93.76%, log 95.61%), each stream equal to the model's | `make test-ratio-top` |
+| Transform time of short blocks sorted against a large block's coding and substream copy, memory of 200-cycle latency | equal to T(n, k) | 1 KiB at order 8 during the coding, 1 KiB at order 1 and 2,044 bytes at order 4 during the copy of a 32 KiB random block, each exactly T(n, k), other streams at most 8 write bursts | `make test-top` (sort_load) |
+| The same for 1, 1,024, 1,536, 2,044 and 2,048 bytes at orders 1, 4 and 8 during the copy of a 256 KiB random block | equal to T(n, k) | all 15 blocks and the block sorted during the coding exactly T(n, k), other streams at most 11 write bursts | `make test-top-load` (sort_load_full) |
 | Whole-engine throughput, one job of four 1 MiB blocks of text, order 4 | job time within the overlap bound of doc/design.rst section 4 | 5,676,013 cycles against a bound of 5,786,040, 0.739 bytes per cycle | `make test-throughput` (throughput_mib) |
 | The same job on each of two instances sharing one memory model | job time within the bound per instance | 5,753,542 and 5,751,611 cycles, 0.729 bytes per cycle each, 1.458 together | `make test-throughput` (throughput_two_mib) |
 | Whole-engine overlap, four 16 KiB blocks, order 4, one and two instances | job time within the bound | 241,152 cycles against 247,378, two instances 241,750 and 242,245 | `make test-top` (throughput, throughput_two) |
