@@ -19,6 +19,8 @@ GATE_BUILD_TIMEOUT ?= 7200
 IVERILOG      ?= iverilog
 VVP           ?= vvp
 
+# The C++ of the netlist is compiled without optimization by default, which
+# shortens its build by more than it slows the smoke test.
 GATE_COPT     ?= -O0
 
 # Same options as the RTL testbench, with fewer build jobs. The scatter lane
