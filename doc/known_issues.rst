@@ -153,10 +153,12 @@ is fixed leaves the table.
        on the current RTL, and make test-sort-perf was run again after the
        pass tail change with the same figures.
    * - K26
-     - The top-level smoke test on the synthesized netlist (make gate-test)
-       has not finished, so no top-level test has passed on the netlist.
-     - Verilator ran for 53 minutes at 5.8 GB on the 547,264-cell netlist
-       without finishing its conversion to C++. make gate-reset passes on
-       the netlist of this revision. The gate-level builds hold none of the
-       RTL units' assertions and no cell timing, because the specify blocks
-       are ignored and no SDF is read.
+     - The top-level test on the synthesized netlist (make gate-test) is the
+       smoke test alone, on one engine, with two-state values, no cell timing
+       and none of the RTL units' assertions.
+     - Verilator does not finish a build of the netlist with the ASAP7 cell
+       models as modules, so Yosys first replaces each standard cell by its
+       Liberty function. Verilator copies the logic of a module into every
+       instance, so the gate-level testbench holds one engine and the tests
+       under +two do not run. X propagation from reset is checked only by
+       make gate-reset. The specify blocks are ignored and no SDF is read.

@@ -181,7 +181,7 @@ The netlist checks of the release are given in the following table.
 | Check | Requirement | Result | Make target |
 |---|---|---|---|
 | Control outputs of the synthesized dbs_top after reset from X, Icarus Verilog, 400 cycles | every valid, ready and o_irq known from the first cycle after i_rst_n rises, and held at 0 in reset where doc/interface.rst requires it | passes: all 11 outputs known for 400 cycles after reset, the 8 held outputs at 0 in reset | `make gate-reset` |
-| Top-level smoke test on the synthesized dbs_top with the ASAP7 cell models | passes | not finished (Verilator had not converted the netlist after 53 minutes) | `make gate-test` |
+| Top-level smoke test on the synthesized dbs_top, with the standard cells replaced by their ASAP7 Liberty functions and the macros by the models of rtl/common/asap7, Verilator, one engine | passes | passes: 27,942 cycles, the stream equals the model's and decodes, as in the RTL run | `make gate-test` |
 
 ## Known issues
 
