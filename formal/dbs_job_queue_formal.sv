@@ -5,7 +5,11 @@
 
 module dbs_job_queue_formal
   import dbs_pkg::*;
-(
+#(
+    parameter int RESPONSE = 0,
+    parameter int WAIT     = 4,
+    parameter int BOUND    = 16
+) (
     input logic                      i_clk,
     input logic                      i_rst_n,
     input csr_cfg_t                  i_cfg,
@@ -30,6 +34,7 @@ module dbs_job_queue_formal
   localparam int unsigned IDX_W = RING_IDX_W;
   localparam int unsigned OWED_W = 4;
   localparam int unsigned CQ_ALIGN = 10;
+  localparam int unsigned DESC_DEPTH = 4;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -317,6 +322,28 @@ module dbs_job_queue_formal
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       IDX_W'(cmd_count_r - cq_prod) >= wr_open_r);
 
+  // Descriptor fetch: the beats owed are those of the one fetch in flight,
+  // and a size taken while idle still fits the buffer and the ring
+  h_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (IDX_W'(u_dut.fetch_ptr_r - u_dut.hand_ptr_r) <= IDX_W'(DESC_DEPTH)) &&
+      (IDX_W'(u_dut.fetch_ptr_r - dq_cons) <= IDX_W'(i_cfg.dq_prod - dq_cons)) &&
+      (IDX_W'(i_cfg.dq_prod - dq_cons) <= IDX_W'(RING_ENTRIES)) &&
+      (IDX_W'(u_dut.buf_count) == IDX_W'(dq_cons - u_dut.hand_ptr_r)) &&
+      (u_dut.fetch_left_r <= (RING_W + 1)'(DESC_DEPTH)));
+
+  h_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fatal || ((IDX_W'(dq_cons + IDX_W'(u_dut.fetch_left_r)) == u_dut.fetch_ptr_r) &&
+                (owed_r == (u_dut.rd_req_valid_r ? '0 : OWED_W'(u_dut.fetch_left_r))) &&
+                (!u_dut.rd_req_valid_r ||
+                 (rd_req.len == (LEN_W'(u_dut.fetch_left_r) << BEAT_SHIFT)))));
+
+  h_fetch_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !u_dut.fetch_idle || ((IDX_W'(u_dut.fetch_size_r) <= u_dut.fetch_count) &&
+                            (!u_dut.fetch_go_r || (u_dut.fetch_size_r != '0))));
+
   // Contexts are handed out only against written completions
   h_contexts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -324,6 +351,107 @@ module dbs_job_queue_formal
       (IDX_W'(cmpl_count_r - cq_prod) <= IDX_W'(job_count_r - cq_prod)) &&
       (IDX_W'(cmpl_kept_r - cq_prod) <= IDX_W'(JOBS)) &&
       (IDX_W'(cmpl_count_r - cmpl_kept_r) <= IDX_W'(JOBS)));
+
+  // ---------------------------------------------------------------------------
+  // Response times
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WAIT_W = $clog2(WAIT + 1);
+  localparam int unsigned BOUND_W = $clog2(BOUND + 1);
+
+  if (RESPONSE != 0) begin : g_response
+    logic               running;
+    logic [  IDX_W-1:0] handed;
+    logic               posted;
+    logic               context_free;
+    logic               ring_room;
+    logic [ WAIT_W-1:0] cmd_stall_r;
+    logic [ WAIT_W-1:0] data_stall_r;
+    logic [ WAIT_W-1:0] req_stall_r;
+    logic [ WAIT_W-1:0] beat_gap_r;
+    logic [ WAIT_W-1:0] resp_gap_r;
+    logic [BOUND_W-1:0] cmpl_wait_r;
+    logic [BOUND_W-1:0] entry_wait_r;
+    logic [BOUND_W-1:0] job_wait_r;
+
+    assign running      = i_cfg.enable && !i_cfg.halt && !fatal;
+    assign handed       = IDX_W'(job_count_r + IDX_W'(job_valid));
+    assign posted       = (i_cfg.dq_prod != handed);
+    assign context_free = IDX_W'(handed - cq_prod) < IDX_W'(JOBS);
+    assign ring_room    = IDX_W'(cmpl_count_r - i_cfg.cq_cons) < IDX_W'(RING_ENTRIES);
+
+    // Environment waits
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cmd_stall_r  <= '0;
+        data_stall_r <= '0;
+        req_stall_r  <= '0;
+        beat_gap_r   <= '0;
+        resp_gap_r   <= '0;
+      end else begin
+        cmd_stall_r  <= (wr_cmd_valid && !i_wr_cmd_ready) ? cmd_stall_r + 1'b1 : '0;
+        data_stall_r <= (wr_data_valid && !i_wr_data_ready) ? data_stall_r + 1'b1 : '0;
+        req_stall_r  <= (rd_req_valid && !i_rd_req_ready) ? req_stall_r + 1'b1 : '0;
+        beat_gap_r   <= ((owed_r != '0) && !i_rd_data_valid && !rd_cancel) ? beat_gap_r + 1'b1 : '0;
+        resp_gap_r   <= ((wr_open_r != '0) && !i_wr_resp_valid) ? resp_gap_r + 1'b1 : '0;
+      end
+    end
+
+    // Fairness of the memory master: every command, beat and response comes
+    // within WAIT cycles
+    m_cmd_taken :
+    assume property (@(posedge i_clk) (cmd_stall_r != WAIT_W'(WAIT)) || i_wr_cmd_ready);
+
+    m_data_taken :
+    assume property (@(posedge i_clk) (data_stall_r != WAIT_W'(WAIT)) || i_wr_data_ready);
+
+    m_req_taken :
+    assume property (@(posedge i_clk) (req_stall_r != WAIT_W'(WAIT)) || i_rd_req_ready);
+
+    m_beat_comes :
+    assume property (@(posedge i_clk) (beat_gap_r != WAIT_W'(WAIT)) || i_rd_data_valid);
+
+    m_resp_comes :
+    assume property (@(posedge i_clk) (resp_gap_r != WAIT_W'(WAIT)) || i_wr_resp_valid);
+
+    // The scheduler takes a job whenever it holds fewer than JOBS, which the
+    // scheduler proof shows (h_valid)
+    m_job_taken :
+    assume property (@(posedge i_clk)
+        !(job_valid && (IDX_W'(job_count_r - cmpl_count_r) < IDX_W'(JOBS))) || i_job_ready);
+
+    // Waits of the queue
+    logic cmpl_stuck;
+    logic entry_stuck;
+    logic job_stuck;
+
+    assign cmpl_stuck = i_cmpl_valid && !cmpl_ready && ring_room;
+    assign entry_stuck = !fatal && (cq_prod != cmpl_kept_r) && !(i_wr_resp_valid && !i_wr_resp_err);
+    assign job_stuck = running && posted && context_free && !job_fire;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cmpl_wait_r  <= '0;
+        entry_wait_r <= '0;
+        job_wait_r   <= '0;
+      end else begin
+        cmpl_wait_r  <= cmpl_stuck ? cmpl_wait_r + 1'b1 : '0;
+        entry_wait_r <= entry_stuck ? entry_wait_r + 1'b1 : '0;
+        job_wait_r   <= job_stuck ? job_wait_r + 1'b1 : '0;
+      end
+    end
+
+    // A completion offered while the ring has room is taken within BOUND
+    // cycles, its entry is written within BOUND cycles, and a posted
+    // descriptor with a free context is handed over within BOUND cycles
+    r_cmpl_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cmpl_wait_r != BOUND_W'(BOUND));
+
+    r_entry_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_wait_r != BOUND_W'(BOUND));
+
+    r_job_handed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) job_wait_r != BOUND_W'(BOUND));
+  end
 
   // ---------------------------------------------------------------------------
   // Reachability
