@@ -9,8 +9,8 @@
 # of each beat stand for its data and strobes, because every bit of a bank
 # takes the same path. The induction invariants tie the watched line to its
 # RAM slot or to the fetch stage and output queue. None of them depends on
-# the number of lines, but a run at the shipped depth of 256 lines was
-# stopped after seven minutes without a result and is not part of the job.
+# the number of lines. The shipped depth of 256 lines is proven by
+# dbs_flush_fifo_full.sby in make formal-long.
 
 [tasks]
 lines4

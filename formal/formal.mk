@@ -3,18 +3,20 @@
 # Formal proofs and merged code coverage
 # =============================================================================
 
-FORMAL_BUILD    ?= build/formal
-FORMAL_JOBS     ?= dbs_fifo dbs_skid dbs_rr_arb dbs_mem_write dbs_mem_write_full dbs_mem_read \
-                   dbs_range_encoder dbs_flush_fifo dbs_scatter_lane dbs_job_queue dbs_block_sched
-FORMAL_TIMEOUT  ?= 900
-FORMAL_PKG      := $(FORMAL_BUILD)/pkg/dbs_pkg.sv
-FORMAL_PKG_SORT := $(FORMAL_BUILD)/pkg_sort/dbs_pkg.sv
-FORMAL_PKG_RING := $(FORMAL_BUILD)/pkg_ring/dbs_pkg.sv
+FORMAL_BUILD        ?= build/formal
+FORMAL_JOBS         ?= dbs_fifo dbs_skid dbs_rr_arb dbs_mem_write dbs_mem_write_full dbs_mem_read \
+                       dbs_range_encoder dbs_flush_fifo dbs_scatter_lane dbs_job_queue dbs_block_sched
+FORMAL_TIMEOUT      ?= 900
+FORMAL_LONG_JOBS    ?= dbs_flush_fifo_full
+FORMAL_LONG_TIMEOUT ?= 3600
+FORMAL_PKG          := $(FORMAL_BUILD)/pkg/dbs_pkg.sv
+FORMAL_PKG_SORT     := $(FORMAL_BUILD)/pkg_sort/dbs_pkg.sv
+FORMAL_PKG_RING     := $(FORMAL_BUILD)/pkg_ring/dbs_pkg.sv
 
 COVERAGE_BUILD  ?= $(BUILD)/coverage
 COVERAGE_MIN    ?= 90
 
-.PHONY: formal coverage formal-force
+.PHONY: formal formal-long coverage formal-force
 
 # -----------------------------------------------------------------------------
 # Formal
@@ -92,6 +94,13 @@ $(FORMAL_BUILD)/%.result: formal/%.sby formal-force $(FORMAL_PKG) $(FORMAL_PKG_S
 formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_JOBS)))
 	@pass=$$(cat $^ | grep -c '^PASS' || true); fail=$$(cat $^ | grep -vc '^PASS' || true); \
 	echo "formal: $$pass passed, $$fail failed"; test "$$fail" -eq 0
+
+# Proofs too long for CI, each with its own time-out
+$(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_LONG_JOBS))): FORMAL_TIMEOUT = $(FORMAL_LONG_TIMEOUT)
+
+formal-long: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_LONG_JOBS)))
+	@pass=$$(cat $^ | grep -c '^PASS' || true); fail=$$(cat $^ | grep -vc '^PASS' || true); \
+	echo "formal-long: $$pass passed, $$fail failed"; test "$$fail" -eq 0
 
 formal-force:
 
