@@ -270,25 +270,31 @@ module dbs_scatter_lane_formal
 
   // Every byte of the output array can be the watched one. Each data beat
   // lies at the address of its command plus one beat per beat before it.
-  logic [ADDR_W-1:0] burst_addr_r;
-  logic [       1:0] burst_beat_r;
-  logic [       1:0] burst_last_r;
-  logic [ADDR_W-1:0] beat_offset;
-  logic [ BLK_W-1:0] watch_slot;
-  logic              watch_inside;
-  logic              watch_hit;
-  logic [       1:0] watch_count_r;
+  logic [  ADDR_W-1:0] burst_addr_r;
+  logic [         1:0] burst_beat_r;
+  logic [         1:0] burst_last_r;
+  logic [  ADDR_W-1:0] beat_offset;
+  logic [OFFSET_W-1:0] watch_slot;
+  logic                watch_inside;
+  logic                watch_hit;
+  logic [         1:0] watch_count_r;
 
   assign beat_offset = burst_addr_r + ADDR_W'({burst_beat_r, BEAT_SHIFT'(0)});
-  assign watch_slot = BLK_W'(watch_byte_r >> log_out);
   assign watch_hit   = data_fire &&
       (beat_offset[ADDR_W-1:BEAT_SHIFT] == (ADDR_W - BEAT_SHIFT)'(watch_byte_r >> BEAT_SHIFT)) &&
       wr_data.strb[watch_byte_r[BEAT_SHIFT-1:0]];
 
+  // The slot is kept at full width, so that a byte past the array does not
+  // alias to a slot inside it
+  assign watch_slot = watch_byte_r >> log_out;
+
   always_comb begin
     watch_inside = 1'b0;
     for (int bucket = 0; bucket < BUCKETS; bucket++) begin
-      if ((watch_slot >= start_r[bucket]) && (watch_slot < limit_r[bucket])) watch_inside = 1'b1;
+      if ((watch_slot >= OFFSET_W'(start_r[bucket])) &&
+          (watch_slot < OFFSET_W'(limit_r[bucket]))) begin
+        watch_inside = 1'b1;
+      end
     end
   end
 
