@@ -18,10 +18,10 @@
 #            has been written when the pass ends. No byte can be written
 #            before cycle 16 (table fill, records, pipeline, sweep and flush
 #            FIFO), so the depth covers the first line writes of a pass but
-#            not the end of a pass of more than a few records. A run with free stalls reaches no write at depth 16
-#            and would need more than the time budget to go further, so it is
-#            not part of the job. The bind file dbs_scatter_lane_sva.sv makes
-#            the same checks on every pass of the unit and top-level tests.
+#            not the end of a pass of more than a few records. The same check
+#            with free stalls runs in dbs_scatter_lane_stalls.sby, in make
+#            formal-long. The bind file dbs_scatter_lane_sva.sv makes the same
+#            checks on every pass of the unit and top-level tests.
 
 [tasks]
 pointer
