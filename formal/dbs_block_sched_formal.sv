@@ -5,7 +5,11 @@
 
 module dbs_block_sched_formal
   import dbs_pkg::*;
-(
+#(
+    parameter int RESPONSE = 0,
+    parameter int WAIT     = 2,
+    parameter int BOUND    = 20
+) (
     input logic                    i_clk,
     input logic                    i_rst_n,
     input logic      [ ADDR_W-1:0] i_scratch_base,
@@ -265,6 +269,325 @@ module dbs_block_sched_formal
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !u_dut.job_valid_r[entry] || (pre_status_r[entry] == STATUS_OK) ||
         (u_dut.job_status_r[entry] == pre_status_r[entry]));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Progress
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WAIT_W = $clog2(WAIT + 1);
+  localparam int unsigned BOUND_W = $clog2(BOUND + 1);
+
+  if (RESPONSE != 0) begin : g_response
+    logic                           sort_idle_wait;
+    logic                           event_seen;
+    logic [ WAIT_W-1:0]             sort_cmd_stall_r;
+    logic [ WAIT_W-1:0]             sort_res_gap_r;
+    logic [ WAIT_W-1:0]             sort_idle_gap_r;
+    logic [  LANES-1:0][WAIT_W-1:0] code_cmd_stall_r;
+    logic [  LANES-1:0][WAIT_W-1:0] code_res_gap_r;
+    logic [ WAIT_W-1:0]             writer_cmd_stall_r;
+    logic [ WAIT_W-1:0]             writer_res_gap_r;
+    logic [ WAIT_W-1:0]             cmpl_stall_r;
+    logic [   JOBS-1:0][WAIT_W-1:0] busy_gap_r;
+    logic [   JOBS-1:0]             drained;
+    logic [ ADDR_W-1:0]             scratch_base_r;
+    logic [BCODE_W-1:0]             scratch_block_r;
+    logic                           after_reset_r;
+    logic [BOUND_W-1:0]             quiet_r;
+
+    assign sort_idle_wait = (sort_open_r == '0) && !sort_cmd_valid && !i_sort_idle;
+
+    // A job's own memory traffic is all that can hold it once its units are done
+    for (genvar entry = 0; entry < JOBS; entry++) begin : g_drained
+      assign drained[entry] = u_dut.job_valid_r[entry] && u_dut.job_feed_done_r[entry] &&
+          u_dut.job_write_done_r[entry] && !u_dut.job_in_slot[entry] &&
+          !u_dut.job_in_writer[entry] && i_job_busy[u_dut.job_ctx_r[entry]];
+    end
+
+    // Environment waits
+    always_ff @(posedge i_clk) begin
+      after_reset_r   <= !i_rst_n;
+      scratch_base_r  <= i_scratch_base;
+      scratch_block_r <= i_scratch_block;
+      if (!i_rst_n) begin
+        sort_cmd_stall_r   <= '0;
+        sort_res_gap_r     <= '0;
+        sort_idle_gap_r    <= '0;
+        code_cmd_stall_r   <= '0;
+        code_res_gap_r     <= '0;
+        writer_cmd_stall_r <= '0;
+        writer_res_gap_r   <= '0;
+        cmpl_stall_r       <= '0;
+        busy_gap_r         <= '0;
+      end else begin
+        sort_cmd_stall_r <= (sort_cmd_valid && !i_sort_cmd_ready) ? sort_cmd_stall_r + 1'b1 : '0;
+        sort_res_gap_r   <= ((sort_open_r != '0) && !i_sort_res_valid) ? sort_res_gap_r + 1'b1 : '0;
+        sort_idle_gap_r  <= sort_idle_wait ? sort_idle_gap_r + 1'b1 : '0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          code_cmd_stall_r[lane] <= (code_cmd_valid[lane] && !i_code_cmd_ready[lane]) ?
+              code_cmd_stall_r[lane] + 1'b1 : '0;
+          code_res_gap_r[lane] <= ((code_open_r[lane] != '0) && !i_code_res_valid[lane]) ?
+              code_res_gap_r[lane] + 1'b1 : '0;
+        end
+        writer_cmd_stall_r <= (writer_cmd_valid && !i_writer_cmd_ready) ?
+            writer_cmd_stall_r + 1'b1 : '0;
+        writer_res_gap_r <= ((writer_open_r != '0) && !i_writer_res_valid) ?
+            writer_res_gap_r + 1'b1 : '0;
+        cmpl_stall_r <= (cmpl_valid && !i_cmpl_ready) ? cmpl_stall_r + 1'b1 : '0;
+        for (int entry = 0; entry < JOBS; entry++) begin
+          busy_gap_r[entry] <= drained[entry] ? busy_gap_r[entry] + 1'b1 : '0;
+        end
+      end
+    end
+
+    // Fairness of the units, the memory master and the job queue: every
+    // command, result and completion handshake comes within WAIT cycles, the
+    // sort engine is idle within WAIT cycles of its last result, and the
+    // scratch registers are not written while jobs run
+    m_sort_cmd :
+    assume property (@(posedge i_clk) (sort_cmd_stall_r != WAIT_W'(WAIT)) || i_sort_cmd_ready);
+
+    m_sort_res_comes :
+    assume property (@(posedge i_clk) (sort_res_gap_r != WAIT_W'(WAIT)) || i_sort_res_valid);
+
+    m_sort_idle :
+    assume property (@(posedge i_clk) (sort_idle_gap_r != WAIT_W'(WAIT)) || i_sort_idle);
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_fair
+      m_code_cmd :
+      assume property (@(posedge i_clk)
+          (code_cmd_stall_r[lane] != WAIT_W'(WAIT)) || i_code_cmd_ready[lane]);
+
+      m_code_res_comes :
+      assume property (@(posedge i_clk)
+          (code_res_gap_r[lane] != WAIT_W'(WAIT)) || i_code_res_valid[lane]);
+    end
+
+    m_writer_cmd :
+    assume property (@(posedge i_clk) (writer_cmd_stall_r != WAIT_W'(WAIT)) || i_writer_cmd_ready);
+
+    m_writer_res_comes :
+    assume property (@(posedge i_clk) (writer_res_gap_r != WAIT_W'(WAIT)) || i_writer_res_valid);
+
+    m_cmpl_taken :
+    assume property (@(posedge i_clk) (cmpl_stall_r != WAIT_W'(WAIT)) || i_cmpl_ready);
+
+    for (genvar entry = 0; entry < JOBS; entry++) begin : g_busy_fair
+      m_busy_ends :
+      assume property (@(posedge i_clk)
+          (busy_gap_r[entry] != WAIT_W'(WAIT)) || !i_job_busy[u_dut.job_ctx_r[entry]]);
+    end
+
+    m_scratch_held :
+    assume property (@(posedge i_clk) after_reset_r ||
+        ((i_scratch_base == scratch_base_r) && (i_scratch_block == scratch_block_r)));
+
+    // While a job is held, some unit or completion handshake happens at
+    // least once every BOUND cycles
+    assign event_seen = cmpl_fire || sort_cmd_fire || sort_res_fire || (|code_cmd_fire) ||
+        (|code_res_fire) || writer_cmd_fire || writer_res_fire;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        quiet_r <= '0;
+      end else begin
+        quiet_r <= ((held != '0) && !event_seen) ? quiet_r + 1'b1 : '0;
+      end
+    end
+
+    r_progress :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet_r != BOUND_W'(BOUND));
+
+    // -------------------------------------------------------------------------
+    // Induction helpers of the progress proof
+    // -------------------------------------------------------------------------
+
+    // State encodings of the scheduler, which the frontend cannot read by
+    // hierarchical name
+    localparam logic [2:0] SLOT_FREE = 3'd0;
+    localparam logic [2:0] SLOT_SORTING = 3'd1;
+    localparam logic [2:0] SLOT_SORTED = 3'd2;
+    localparam logic [2:0] SLOT_CODING = 3'd3;
+    localparam logic [2:0] SLOT_CODED = 3'd4;
+    localparam logic [2:0] SLOT_WRITING = 3'd5;
+    localparam logic [2:0] CD_WAIT = 3'd0;
+    localparam logic [2:0] CD_RUN = 3'd2;
+    localparam logic [2:0] CD_DONE = 3'd5;
+    localparam logic [2:0] CS_IDLE = 3'd0;
+    localparam logic [2:0] CS_RUN = 3'd3;
+    localparam logic [2:0] CS_DONE = 3'd4;
+    localparam logic [1:0] WS_JOB = 2'd0;
+    localparam logic [1:0] WS_END = 2'd2;
+    localparam logic [1:0] WS_DRAIN = 2'd3;
+
+    // Blocks issued to the sort engine, coded or dropped, and taken by the
+    // writer sequencer, and jobs passed by the feeder and by the sequencer
+    logic [      1:0]            issued_r;
+    logic [      1:0]            coded_r;
+    logic [      1:0]            taken_r;
+    logic [IDX_W-1:0]            fed_r;
+    logic [IDX_W-1:0]            wrote_r;
+    logic                        sort_busy;
+    logic                        writing;
+    logic [      2:0]            slots_issued;
+    logic [      2:0]            slots_coded;
+    logic [IDX_W-1:0]            fed_ahead;
+    logic [IDX_W-1:0]            wrote_ahead;
+    logic [      1:0]            slot_held;
+    logic [      1:0][IDX_W-1:0] slot_place;
+
+    assign sort_busy    = u_dut.sort_cmd_valid_r || u_dut.sort_active_r;
+    assign writing      = u_dut.writer_busy && (u_dut.writer_kind_r == WCMD_BLOCK);
+    assign slots_issued = 3'(2'(issued_r - taken_r));
+    assign slots_coded  = 3'(2'(coded_r - taken_r));
+    assign fed_ahead    = IDX_W'(fed_r - cmpl_count_r);
+    assign wrote_ahead  = IDX_W'(wrote_r - cmpl_count_r);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        issued_r <= '0;
+        coded_r  <= '0;
+        taken_r  <= '0;
+        fed_r    <= '0;
+        wrote_r  <= '0;
+      end else begin
+        issued_r <= issued_r + 2'(u_dut.feed_issue);
+        coded_r  <= coded_r + 2'((u_dut.code_state_r == CD_DONE) || u_dut.code_drop);
+        taken_r  <= taken_r + 2'(u_dut.wseq_issue_block || u_dut.wseq_free_slot);
+        fed_r    <= fed_r + IDX_W'(u_dut.feed_skip || (u_dut.feed_issue && u_dut.feed_last));
+        wrote_r  <= wrote_r + IDX_W'(u_dut.wseq_issue_end || u_dut.wseq_drained);
+      end
+    end
+
+    p_units :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (sort_open_r == OPEN_W'(u_dut.sort_active_r)) &&
+        (writer_open_r == OPEN_W'(u_dut.writer_active_r)) &&
+        !(u_dut.sort_cmd_valid_r && u_dut.sort_active_r) &&
+        !(u_dut.writer_cmd_valid_r && u_dut.writer_active_r) &&
+        (u_dut.code_state_r <= CD_DONE) && (u_dut.u_code.state_r <= CS_DONE) &&
+        ((u_dut.code_state_r == CD_RUN) == (u_dut.u_code.state_r != CS_IDLE)));
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_help
+      p_lane :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (code_open_r[lane] == OPEN_W'(u_dut.u_code.run_r[lane])) &&
+          ((u_dut.u_code.state_r == CS_RUN) ?
+           (2'(u_dut.u_code.cmd_valid_r[lane]) + 2'(u_dut.u_code.run_r[lane]) +
+            2'(u_dut.u_code.returned_r[lane]) == 2'd1) :
+           (!u_dut.u_code.cmd_valid_r[lane] && !u_dut.u_code.run_r[lane])));
+    end
+
+    p_blocks :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (u_dut.seq_slot_r == issued_r[0]) && (u_dut.code_slot_r == coded_r[0]) &&
+        (u_dut.wr_slot_r == taken_r[0]) && (slots_coded <= slots_issued) &&
+        (slots_issued + 3'(writing) <= 3'd2));
+
+    for (genvar slot = 0; slot < 2; slot++) begin : g_slot_help
+      logic             place;
+      logic [      2:0] state;
+      logic [IDX_W-1:0] job_place;
+      logic             held_block;
+      logic             younger_same;
+
+      assign place = 1'(slot) ^ taken_r[0];
+      assign state = u_dut.slot_state_r[slot];
+      assign job_place = IDX_W'(JOB_W'(u_dut.slot_entry_r[slot] - cmpl_count_r[JOB_W-1:0]));
+      assign held_block = (state != SLOT_FREE) && (state != SLOT_WRITING);
+      assign slot_held[slot] = held_block;
+      assign slot_place[slot] = job_place;
+      assign younger_same = (place == 1'b0) && (slots_issued == 3'd2) &&
+          (u_dut.slot_entry_r[1-slot] == u_dut.slot_entry_r[slot]);
+
+      p_slot :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          ((3'(place) < slots_coded) ? (state == SLOT_CODED) :
+           (3'(place) < slots_issued) ?
+           ((state == SLOT_SORTING) || (state == SLOT_SORTED) ||
+            ((state == SLOT_CODING) && (3'(place) == slots_coded))) :
+           (state == ((writing && (u_dut.writer_slot_r == 1'(slot))) ?
+                      SLOT_WRITING : SLOT_FREE))) &&
+          ((state == SLOT_SORTING) == (sort_busy && (u_dut.sort_slot_r == 1'(slot)))) &&
+          ((state == SLOT_CODING) ==
+           ((u_dut.code_state_r != CD_WAIT) && (u_dut.code_slot_r == 1'(slot)))));
+
+      // A block belongs to a job held, not yet written and not empty, and is
+      // marked as the last of its job once the feeder has passed that job
+      p_slot_job :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (state == SLOT_FREE) ||
+          ((job_place < held) && (job_place >= wrote_ahead) && (job_place <= fed_ahead) &&
+           ((job_place < fed_ahead) || u_dut.feed_active_r) &&
+           (u_dut.job_desc_r[u_dut.slot_entry_r[slot]].length != '0)));
+
+      p_slot_last :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !held_block ||
+          ((!u_dut.slot_rec_r[slot].last || ((job_place < fed_ahead) && !younger_same)) &&
+           (u_dut.slot_rec_r[slot].last || (job_place == fed_ahead) || younger_same ||
+            u_dut.job_stopped[u_dut.slot_entry_r[slot]])));
+    end
+
+    // Blocks wait in the order of their jobs
+    logic [IDX_W-1:0] older_place;
+    logic [IDX_W-1:0] younger_place;
+
+    assign older_place   = slot_place[taken_r[0]];
+    assign younger_place = slot_place[!taken_r[0]];
+
+    p_block_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (slots_issued != 3'd2) || (older_place <= younger_place));
+
+    // A job that the feeder has passed and that is neither written nor
+    // stopped still holds its last block
+    for (genvar entry = 0; entry < JOBS; entry++) begin : g_job_blocks
+      logic [IDX_W-1:0] place;
+      logic             waiting;
+      logic             holds;
+
+      assign place = IDX_W'(JOB_W'(JOB_W'(entry) - cmpl_count_r[JOB_W-1:0]));
+      assign waiting = u_dut.job_valid_r[entry] && (place >= wrote_ahead) &&
+          u_dut.job_feed_done_r[entry] && !u_dut.job_stopped[entry] &&
+          (u_dut.job_desc_r[entry].length != '0) &&
+          !((u_dut.wseq_r == JOB_W'(entry)) && (u_dut.wseq_state_r == WS_END));
+      assign holds = (slot_held[0] && (u_dut.slot_entry_r[0] == JOB_W'(entry))) ||
+          (slot_held[1] && (u_dut.slot_entry_r[1] == JOB_W'(entry)));
+
+      p_job_blocks :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !waiting || holds);
+    end
+
+    p_jobs :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (u_dut.feed_r == fed_r[JOB_W-1:0]) && (u_dut.wseq_r == wrote_r[JOB_W-1:0]) &&
+        (fed_ahead <= held) && (wrote_ahead <= held) &&
+        (!u_dut.feed_active_r || (fed_ahead < held)) &&
+        ((u_dut.wseq_state_r == WS_JOB) || (wrote_ahead < held)) &&
+        ((u_dut.wseq_state_r != WS_DRAIN) || u_dut.job_stopped[u_dut.wseq_r]) &&
+        (!u_dut.feed_active_r || (u_dut.job_desc_r[u_dut.feed_r].length != '0)) &&
+        ((u_dut.wseq_state_r != WS_END) ||
+         !((slot_held[0] && (u_dut.slot_entry_r[0] == u_dut.wseq_r)) ||
+           (slot_held[1] && (u_dut.slot_entry_r[1] == u_dut.wseq_r)))) &&
+        (!u_dut.writer_busy || u_dut.job_valid_r[u_dut.writer_entry_r]));
+
+    for (genvar entry = 0; entry < JOBS; entry++) begin : g_job_help
+      logic [IDX_W-1:0] place;
+
+      assign place = IDX_W'(JOB_W'(JOB_W'(entry) - cmpl_count_r[JOB_W-1:0]));
+
+      p_job :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !u_dut.job_valid_r[entry] ||
+          ((u_dut.job_feed_done_r[entry] == (place < fed_ahead)) &&
+           (u_dut.job_write_done_r[entry] == (place < wrote_ahead)) &&
+           (u_dut.job_feed_done_r[entry] || !u_dut.job_write_done_r[entry] ||
+            (u_dut.job_desc_r[entry].length == '0)) &&
+           (!u_dut.job_due_r[entry] ||
+            (u_dut.job_feed_done_r[entry] && u_dut.job_write_done_r[entry] &&
+             !u_dut.job_in_slot[entry] && !u_dut.job_in_writer[entry]))));
+    end
   end
 
   // ---------------------------------------------------------------------------
