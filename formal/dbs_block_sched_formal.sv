@@ -340,10 +340,10 @@ module dbs_block_sched_formal
       end
     end
 
-    // Fairness of the units, the memory master and the job queue: every
-    // command, result and completion handshake comes within WAIT cycles, the
-    // sort engine is idle within WAIT cycles of its last result, and the
-    // scratch registers are not written while jobs run
+    // Every command, result and completion handshake of the units, the
+    // memory master and the job queue comes within WAIT cycles, the sort
+    // engine is idle within WAIT cycles of its last result, and the scratch
+    // registers are not written while jobs run
     m_sort_cmd :
     assume property (@(posedge i_clk) (sort_cmd_stall_r != WAIT_W'(WAIT)) || i_sort_cmd_ready);
 

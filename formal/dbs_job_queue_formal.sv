@@ -396,8 +396,8 @@ module dbs_job_queue_formal
       end
     end
 
-    // Fairness of the memory master: every command, beat and response comes
-    // within WAIT cycles
+    // The memory master takes every command and beat and returns every
+    // read beat and write response within WAIT cycles
     m_cmd_taken :
     assume property (@(posedge i_clk) (cmd_stall_r != WAIT_W'(WAIT)) || i_wr_cmd_ready);
 
