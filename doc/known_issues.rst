@@ -110,21 +110,34 @@ is fixed leaves the table.
        a failure.
    * - K18
      - The scatter lane's write properties (no byte outside its buckets, none
-       twice, every byte by the end of the pass) are proven only to a depth of
-       20 cycles, with the package cut to four buckets and no write-port
-       stalls. That covers the first line writes of a pass but not its end.
-     - Each further cycle of depth doubles the solver time. The slot
-       assignment is fully proven, and the bind file
-       formal/dbs_scatter_lane_sva.sv checks every byte of every pass in
-       test-sort and test-top.
-   * - K19
-     - The flush FIFO is proven at 4, 8 and 16 lines, not at the shipped 256.
-     - A run at 256 lines was stopped after seven minutes without a result.
-       Its induction invariants do not depend on the line count.
+       twice, every byte by the end of the pass) are proven only to a bounded
+       depth, with the package cut to four buckets. They hold for 20 cycles
+       from reset with records in every cycle and no write-port stalls (make
+       formal), and for 22 cycles with free record and write handshakes (make
+       formal-long, dbs_scatter_lane_stalls). That covers the first line
+       writes of a pass but not the end of a longer pass.
+     - Each further cycle roughly doubles the solver time. An unbounded proof
+       needs induction invariants that tie the write-combining lines and the
+       flush FIFO contents to the bucket pointers, which have not been
+       written, and abc pdr proved only the pointer invariants in 27 minutes
+       before it was stopped. The slot assignment is fully proven, and the
+       bind file formal/dbs_scatter_lane_sva.sv checks every byte of every
+       pass in test-sort and test-top.
    * - K20
-     - That every job is eventually completed is not proven formally.
-     - The job queue and scheduler proofs are safety proofs. The top-level
-       tests complete every job they start, under their cycle watchdogs.
+     - That every job is eventually completed is proven only as bounded
+       response of the job queue and of the scheduler, under assumed response
+       times of their neighbours. The step from these to completion of every
+       job is argued, not proven.
+     - make formal (dbs_job_queue, response) proves that, with the memory
+       answering within 4 cycles, a completion offered while the ring has room
+       is taken and its entry written within 16 cycles each, and a posted
+       descriptor with a free context is handed over within 16 cycles. make
+       formal-long (dbs_block_sched_progress) proves that the scheduler makes
+       a handshake at least every 20 cycles while it holds a job, when the
+       units, the job queue and the memory answer within 2 cycles. A job has
+       a bounded number of such handshakes, but the bounds are not composed
+       into one job time. SymbiYosys's liveness mode needs the suprove engine,
+       which is not installed.
    * - K21
      - In every scatter lane the line RAM's write and read address, its
        enables and its write mask reach 16 to 32 macro pins from one register
@@ -162,3 +175,8 @@ is fixed leaves the table.
        instance, so the gate-level testbench holds one engine and the tests
        under +two do not run. X propagation from reset is checked only by
        make gate-reset. The specify blocks are ignored and no SDF is read.
+   * - K27
+     - The assertions inside the RTL modules are not part of any formal job.
+     - read_slang defines SYNTHESIS, so the formal jobs read the RTL without
+       its ifndef SYNTHESIS blocks. Those assertions run in simulation only,
+       and the formal harnesses state their own properties.

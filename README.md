@@ -101,6 +101,16 @@ are listed in the following table.
 | `make test-sort-perf` | 1 MiB blocks at orders 4 and 8 and a 16 MiB block at order 2 on the sort engine |
 | `make ratio` | compressed size of the 4 MiB block set against bz2 level 9, on the model |
 | `make test-top-load` | sort_load_full: ramp blocks of 1, 1,024, 1,536, 2,044 and 2,048 bytes at orders 1, 4 and 8, each sorted against the substream copy of a 256 KiB block of random bytes, at the top level |
+| `make formal-long` | the flush FIFO proof at the shipped 256 lines, the scatter lane byte checks with free handshakes to 22 cycles, and the block scheduler progress proof |
+
+The formal jobs outside CI gave the results of the following table, on a machine
+shared with a layout run.
+
+| Job | Property | Engine and depth | Result |
+|---|---|---|---|
+| dbs_flush_fifo_full | lines leave the flush FIFO once each and in order, at the shipped 256 lines and 21-bit line indices | k-induction, depth 3 | passes, 3.6 minutes, 1.9 CPU-minutes |
+| dbs_scatter_lane_stalls | no byte outside its buckets, none twice, every byte by the end of the pass, four buckets, free record and write handshakes | bounded, 22 cycles from reset | passes, 6.6 minutes, 4.5 CPU-minutes |
+| dbs_block_sched_progress | the scheduler makes a unit or completion handshake at least every 20 cycles while it holds a job, with units, job queue and memory answering within 2 cycles | k-induction, depth 24, and a cover of two completions at depth 30 | passes, 4.7 minutes, 5.1 CPU-minutes |
 
 ## Measured results
 
