@@ -146,25 +146,12 @@ is fixed leaves the table.
        placement (up to 2,258 ps) are above the macros' 227 ps limit until
        placement buffers them. Splitting them needs per-column address and
        mask ports on the RAM wrapper.
-   * - K22
-     - The 16 MiB block of text at order 2 (make test-max-block, max_block)
-       has not been run. Only the 16 MiB block of zero bytes has been
-       simulated at the top level.
-     - The run takes about 38 million cycles, more than an hour of one core.
    * - K23
      - On two instances sharing one memory, the transform time of 1 MiB
        blocks at order 4 rose to 1,178,497 cycles, 2.3% above T(n, k).
      - A phase that runs past its padded count ends when its work is done, as
        specified. The transform time depends only on n and k while the engine
        has the memory of the requirements to itself.
-   * - K24
-     - The top-level figures at 1 MiB, 4 MiB and 16 MiB (make test-top-perf,
-       test-throughput, test-ratio-top and test-max-block) were measured on
-       earlier revisions of the RTL, before the pass tail, the shared read
-       requester and the scatter lane's write path were changed.
-     - Each run takes 7 to 16 CPU-minutes. The CI versions of these tests pass
-       on the current RTL, and make test-sort-perf was run again after the
-       pass tail change with the same figures.
    * - K26
      - The top-level test on the synthesized netlist (make gate-test) is the
        smoke test alone, on one engine, with two-state values, no cell timing

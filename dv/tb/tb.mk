@@ -101,8 +101,8 @@ tb-force:
 # Long runs outside CI
 # -----------------------------------------------------------------------------
 # Four 1 MiB blocks per instance, 4 MiB blocks of the text and log set at
-# order 6, and one 16 MiB block of text and one of zero bytes. Each runs for
-# one to several hours.
+# order 6, and one 16 MiB block of text and one of zero bytes. Each takes
+# ten minutes to over an hour.
 TB_LONG_TIMEOUT ?= 28800
 
 .PHONY: test-throughput test-ratio-top test-max-block test-top-load

@@ -100,6 +100,9 @@ are listed in the following table.
 | `make test-top-perf` | transform_time at 1 MiB and order 4 with the spread at 64 KiB, and coder_rate at 1 MiB, at the top level |
 | `make test-sort-perf` | 1 MiB blocks at orders 4 and 8 and a 16 MiB block at order 2 on the sort engine |
 | `make ratio` | compressed size of the 4 MiB block set against bz2 level 9, on the model |
+| `make test-throughput` | throughput_mib and throughput_two_mib, one job of four 1 MiB blocks of text at order 4 on one and on two instances |
+| `make test-ratio-top` | ratio_text and ratio_log, one 4 MiB block each of the text and log set at order 6, compared with bz2 level 9 |
+| `make test-max-block` | max_block and max_block_zero, one 16 MiB block of text and one of zero bytes at order 2 |
 | `make test-top-load` | sort_load_full: ramp blocks of 1, 1,024, 1,536, 2,044 and 2,048 bytes at orders 1, 4 and 8, each sorted against the substream copy of a 256 KiB block of random bytes, at the top level |
 | `make formal-long` | the flush FIFO proof at the shipped 256 lines, the scatter lane byte checks with free handshakes to 22 cycles, and the block scheduler progress proof |
 
@@ -129,9 +132,10 @@ requirements' figure.
 | Transform time of short blocks sorted against a large block's coding and substream copy, memory of 200-cycle latency | equal to T(n, k) | 1 KiB at order 8 during the coding, 1 KiB at order 1 and 2,044 bytes at order 4 during the copy of a 32 KiB random block, each exactly T(n, k), other streams at most 8 write bursts | `make test-top` (sort_load) |
 | The same for 1, 1,024, 1,536, 2,044 and 2,048 bytes at orders 1, 4 and 8 during the copy of a 256 KiB random block | equal to T(n, k) | all 15 blocks and the block sorted during the coding exactly T(n, k), other streams at most 11 write bursts | `make test-top-load` (sort_load_full) |
 | Whole-engine throughput, one job of four 1 MiB blocks of text, order 4 | job time within the overlap bound of doc/design.rst section 4 | 5,676,013 cycles against a bound of 5,786,040, 0.739 bytes per cycle | `make test-throughput` (throughput_mib) |
-| The same job on each of two instances sharing one memory model | job time within the bound per instance | 5,753,542 and 5,751,611 cycles, 0.729 bytes per cycle each, 1.458 together | `make test-throughput` (throughput_two_mib) |
+| The same job on each of two instances sharing one memory model | job time within the bound per instance | 5,753,542 and 5,751,611 cycles against bounds of 5,865,886 and 5,864,074, 0.729 bytes per cycle each, 1.458 together | `make test-throughput` (throughput_two_mib) |
 | Whole-engine overlap, four 16 KiB blocks, order 4, one and two instances | job time within the bound | 241,152 cycles against 247,378, two instances 241,750 and 242,245 | `make test-top` (throughput, throughput_two) |
 | One 16 MiB block of zero bytes at order 2, top level | transform time equal to T(n, k) | SORT_CYCLES 9,456,769 = T(n, k), job 13,653,105 cycles | `make test-max-block` (max_block_zero) |
+| One 16 MiB block of generated text at order 2, top level | transform time equal to T(n, k) | SORT_CYCLES 9,456,769 = T(n, k), job 30,421,440 cycles against a bound of 30,422,610, stream of 5,947,369 bytes equal to the model's | `make test-max-block` (max_block) |
 | Decisions per input byte on the generated text, order 4 | none | 2.26 | `make ratio` |
 | Worst setup slack of dbs_top in synthesis, slow corner | 2,780 ps clock | +418.5 ps, 0 of 125,983 endpoints failing | `make synth` |
 | Mutant table of 30 rows | every row killed, proved equivalent or waived (at most two) | 26 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
@@ -141,13 +145,10 @@ requirements' figure.
 The compressed size is checked at the top level as well as on the model. Every
 RTL stream of every top-level test is compared byte for byte with the model's
 stream for the same input and options, and decoded back to its input by the
-model's decoder. The 16 MiB block of text at order 2 (`make test-max-block`,
-max_block) was not run, because it needs about 38 million cycles. The top-level
-runs of 1 MiB and more were made on earlier revisions of the RTL, before the
-pass tail, the shared read requester and the scatter lane's write path were
-changed. The pass tail is unchanged for blocks of 2,045 bytes and more
-(`make test-sort-perf` was run again after that change), and the CI versions of
-these tests at 16 KiB pass on the current RTL with the same throughput figures.
+model's decoder. The top-level runs of 1 MiB and more, with the 16 MiB block
+of text at order 2, were made on the RTL of this revision and gave the same
+cycle counts as on earlier revisions. They took 10 to 64 CPU-minutes per make
+target, and make test-max-block uses about 1.6 GB per test.
 
 The transform time T(n, k) per input byte follows from specification section
 2.7. It is given in the following table, with the simulated sizes marked.
