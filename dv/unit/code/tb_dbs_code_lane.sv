@@ -176,6 +176,7 @@ module tb_dbs_code_lane;
   longint    first_beat_time;
   longint    last_beat_time;
   longint    last_offer_time;
+  longint    cancel_time;
   longint    stop_time;
   longint    res_time;
   bit        stop_in_command;
@@ -431,6 +432,7 @@ module tb_dbs_code_lane;
       first_beat_time = -1;
       last_beat_time  = -1;
       last_offer_time = -1;
+      cancel_time     = -1;
       stop_time       = -1;
       res_time        = -1;
       stop_in_command = 1'b0;
@@ -441,6 +443,7 @@ module tb_dbs_code_lane;
       // A cancel ends the request, and so does its last beat
       if (rd_cancel) begin
         if (!read_open) error("read cancel without an open request");
+        if (cancel_time < 0) cancel_time = now;
         read_open = 1'b0;
       end
       if (rd_data_valid && rd_data_ready) begin
@@ -483,12 +486,17 @@ module tb_dbs_code_lane;
     int     out_offset;
     int     limit;
     int     stop_after;
+    bit     late_stop;
     fault_e fault;
     bit     verbose;
     bit     quiet;
   } job_t;
 
+  // Cycles from the command's acceptance to the result, the first read
+  // cancel and the stop, or -1 for an event that did not happen
   int result_cycles;
+  int cancel_cycles;
+  int stop_cycles;
 
   function automatic job_t job(input string name, input int start, input int count, input bit sc);
     job_t j;
@@ -500,13 +508,15 @@ module tb_dbs_code_lane;
     j.out_offset = $urandom_range(127);
     j.limit      = 32'h0100_0000;
     j.stop_after = -1;
+    j.late_stop  = 0;
     j.fault      = FAULT_NONE;
     j.verbose    = 0;
     j.quiet      = 0;
     return j;
   endfunction
 
-  // +job=NAME runs only the named command, or the align_sweep group
+  // +job=NAME runs only the named command, or the align_sweep or
+  // stop_after_overflow group
   string only;
   int    selected;
 
@@ -548,6 +558,8 @@ module tb_dbs_code_lane;
     code_res_t result;
 
     result_cycles = 0;
+    cancel_cycles = -1;
+    stop_cycles   = -1;
     if (!j.quiet && !wanted(j.name)) return;
 
     // Memory and model
@@ -618,6 +630,8 @@ module tb_dbs_code_lane;
     stop_after    = -1;
     stop_on_last  = 1'b0;
     result_cycles = int'(result_time - accept_time);
+    if (cancel_time >= 0) cancel_cycles = int'(cancel_time - accept_time);
+    if (stop_time >= 0) stop_cycles = int'(stop_time - accept_time);
 
     // Checks
     if (result.cycles != CYCLE_W'(result_cycles)) begin
@@ -639,7 +653,7 @@ module tb_dbs_code_lane;
                last_beat_time - accept_time, res_time - accept_time);
       ok = 0;
     end
-    if ((j.stop_after >= 0) && !stop_in_command) begin
+    if ((j.stop_after >= 0) && !j.late_stop && !stop_in_command) begin
       $display("FAIL %s: the stop came after the result", j.name);
       ok = 0;
     end
@@ -824,15 +838,19 @@ module tb_dbs_code_lane;
     // so that bytes are offered while the packer is not ready
     tbc_l_clear();
     tbc_l_append_random(seed + 6, 3000, 256);
-    fork
-      begin
-        wr_cmd_rate  = 0;
-        wr_data_rate = 0;
-        repeat (WRITE_HOLD) @(posedge clk);
-        wr_cmd_rate  = 60;
-        wr_data_rate = 60;
-      end
-    join_none
+    // The hold is skipped when +job names another command, whose rates it
+    // would otherwise change
+    if (only == "" || only == "write_held") begin
+      fork
+        begin
+          wr_cmd_rate  = 0;
+          wr_data_rate = 0;
+          repeat (WRITE_HOLD) @(posedge clk);
+          wr_cmd_rate  = 60;
+          wr_data_rate = 60;
+        end
+      join_none
+    end
     run_job(job("write_held", 0, 3000, 0));
 
     // Stops early, mid-stream and late, each followed by a clean command
@@ -902,6 +920,57 @@ module tb_dbs_code_lane;
       $display(
           "     four lanes on text at order 4: %0.3f input bytes per cycle (%0d bytes, %0d cycles)",
           real'(symbols) / worst, symbols, worst);
+    end
+
+    // Stop between an overflow and its result. A run without a stop gives the
+    // read cancel, which the lane raises in the first cycle after the
+    // overflow, and the result. The stop is then placed at every cycle from
+    // the last one before the cancel to the one in which the result is first
+    // offered, which must leave that result unchanged. At a limit of 128 the
+    // last line is written just before the overflow, so the lane waits for its
+    // response and the window is about 190 cycles long. At 1000 it is two.
+    if (wanted("stop_after_overflow")) begin
+      automatic int limits[2] = '{1000, 128};
+      set_rates(100);
+      tbc_l_clear();
+      tbc_l_append_random(seed + 4, 4000, 256);
+      foreach (limits[k]) begin
+        automatic int sweep_failed = failed;
+        automatic int cancel_at;
+        automatic int result_at;
+        j            = job($sformatf("overflow_%0d_unstopped", limits[k]), 0, 4000, 0);
+        j.l_offset   = 0;
+        j.out_offset = 0;
+        j.limit      = limits[k];
+        j.quiet      = 1;
+        run_job(j);
+        cancel_at = cancel_cycles;
+        result_at = result_cycles;
+        if (cancel_at < 0) begin
+          $display("FAIL %s: no read cancel after the overflow", j.name);
+          failed++;
+        end
+
+        for (int cycle = cancel_at - 1; (cancel_at >= 0) && (cycle <= result_at); cycle++) begin
+          j.name       = $sformatf("stop_after_overflow_%0d_at_%0d", limits[k], cycle);
+          j.stop_after = cycle - 1;
+          j.late_stop  = 1;
+          run_job(j);
+          if (stop_cycles != cycle) begin
+            $display("FAIL %s: the stop came at cycle %0d", j.name, stop_cycles);
+            failed++;
+          end else if (cancel_cycles != cancel_at) begin
+            $display("FAIL %s: read cancel at cycle %0d, %0d without the stop", j.name,
+                     cancel_cycles, cancel_at);
+            failed++;
+          end
+        end
+        if (failed == sweep_failed) begin
+          passed++;
+          $display("pass stop_after_overflow_%0d: stop at cycles %0d to %0d, result at %0d",
+                   limits[k], cancel_at - 1, result_at, result_at);
+        end
+      end
     end
 
     if (selected == 0) begin
