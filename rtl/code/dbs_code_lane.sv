@@ -154,6 +154,7 @@ module dbs_code_lane
           end
         end
         ST_STOP: begin
+          if (i_stop) res_r.stopped <= 1'b1;
           if (stop_quiet && !o_rd_cancel) begin
             res_r.length   <= packer_length;
             res_r.cycles   <= cycles_r + 1'b1;
@@ -361,6 +362,13 @@ module dbs_code_lane
   a_no_write_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r inside {ST_IDLE, ST_RESULT}) |-> (!o_wr_cmd_valid && !o_rd_req_valid));
+
+  // A stop seen before the result is offered, including after an overflow,
+  // marks the result stopped until it is taken
+  a_stop_sets_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_stop && !o_cmd_ready && !o_res_valid) |=>
+      (o_res.stopped until_with (o_res_valid && i_res_ready)));
 `endif
 
 endmodule
