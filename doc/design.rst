@@ -94,8 +94,9 @@ The sort engine, the coding lanes and the stream writer each take a command and
 return a result with valid/ready, and each has an i_stop input. While i_stop is
 high, a unit with a command stops issuing requests, cancels its reads, waits for
 the responses of the writes it has issued, and returns its result with stopped
-set. A unit without a command ignores i_stop. The scheduler holds i_stop until
-it has taken the result.
+set. A unit without a command ignores i_stop, and a result that is already
+offered when i_stop is raised stays unchanged until it is taken. The scheduler
+holds i_stop until it has taken the result.
 
 3.1 Sort engine
 ---------------
@@ -114,7 +115,8 @@ of L, the move-to-front variant, and the substream address and limit. A count
 of zero returns at once with length zero. The result (code_res_t) returns the
 substream length and the coding cycles after the last write response. A
 substream that would pass its limit stops the lane with overflow set, and no
-byte is written past the limit.
+byte is written past the limit. The lane then waits for its reads and writes
+to end, and a stop that arrives in that time sets stopped as well.
 
 3.3 Stream writer
 -----------------
