@@ -167,3 +167,12 @@ is fixed leaves the table.
      - read_slang defines SYNTHESIS, so the formal jobs read the RTL without
        its ifndef SYNTHESIS blocks. Those assertions run in simulation only,
        and the formal harnesses state their own properties.
+   * - K28
+     - CODE_CYCLES is not written for a block whose coding was stopped, but
+       it is written for a block in which one lane overflowed after every
+       other lane had returned. The documents state neither case.
+     - dbs_block_sched takes the lane cycles whenever no lane result has
+       stopped set. An overflow stops the lanes still running, so whether
+       CODE_CYCLES changes after an overflowed block depends on the order in
+       which the lanes finish. This was found by reading the scheduler and has
+       not been simulated.
