@@ -92,10 +92,14 @@ include formal/formal.mk
 include syn/syn.mk
 include dv/gate/gate.mk
 
-# The top-level build is the longest, so it goes first under make -j
+# The top-level build is the longest, so it goes first under make -j. Make
+# starts jobs in one pass over the prerequisites, and a build whose prerequisite
+# is made in that pass waits for the next. The coverage flag and the sort
+# bench's objects are made before .WAIT (GNU make 4.4), so that the top-level
+# and sort builds start first.
 TESTS ?= test-top test-sort test-code test-sched test-mem test-common test-model
 
-test: $(TESTS)
+test: $(COVERAGE_FLAG) $(SORT_OBJ) .WAIT $(TESTS)
 
 # Register, queue and error paths at the top level, for the queue's mutants
 TOP_QUICK    := smoke regs abort halt invalid slverr reset_first
