@@ -20,6 +20,9 @@ TB_TESTS      ?= smoke reviewer \
                  ring_races abort_states timing_spread \
                  reg_same_cycle stats_reset short_blocks throughput
 TB_TESTS_TWO  ?= two_inst throughput_two
+# Runs of a minute of CPU or more, which start first under make -j
+TB_FIRST      := timing_spread two_inst random_jobs patterns many_small_after_large slot_reuse \
+                 back_to_back
 
 # Measurement runs outside CI, with their own arguments
 TB_PERF_ARGS  := +tt_kib=1024 +spread_kib=64 +cr_kib=1024
@@ -83,7 +86,9 @@ $(TB_LOGS)/%.result: $(TB_BIN) tb-force
 
 $(addprefix $(TB_LOGS)/,$(addsuffix .result,$(TB_TESTS_TWO))): TB_TEST_ARGS = +two
 
-test-top: $(addprefix $(TB_LOGS)/,$(addsuffix .result,$(TB_TESTS) $(TB_TESTS_TWO)))
+TB_RUNS       = $(filter $(TB_TESTS) $(TB_TESTS_TWO),$(TB_FIRST)) $(TB_TESTS) $(TB_TESTS_TWO)
+
+test-top: $(addprefix $(TB_LOGS)/,$(addsuffix .result,$(TB_RUNS)))
 	@pass=$$(cat $^ | grep -c '^PASS' || true); fail=$$(cat $^ | grep -vc '^PASS' || true); \
 	echo "top: $$pass passed, $$fail failed"; test $$fail -eq 0
 

@@ -17,6 +17,8 @@ SORT_VFLAGS  := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -W
                 $(COVERAGE_VFLAGS)
 SORT_OBJ     := $(patsubst %.c,$(SORT_BUILD)/c/%.o,$(notdir $(SORT_C)))
 SORT_GROUPS  := 0 1 2 3 4 5 6 7 8 9 10 12
+# The longest groups, which start first under make -j
+SORT_FIRST   := 10 7
 SORT_SIM     := $(SORT_BUILD)/obj/Vtb_sort
 
 .PHONY: test-sort test-sort-perf lint-sort
@@ -39,7 +41,7 @@ $(SORT_BUILD)/group%.log: $(SORT_SIM) sort-force
 	$(SORT_SIM) +group=$* +verilator+rand+reset+2 +verilator+seed+$$(( $* + 1 )) \
 	  $(call coverage_file,sort_g$*) >$@ 2>&1 || true
 
-test-sort: $(foreach group,$(SORT_GROUPS),$(SORT_BUILD)/group$(group).log)
+test-sort: $(foreach group,$(filter $(SORT_GROUPS),$(SORT_FIRST)) $(SORT_GROUPS),$(SORT_BUILD)/group$(group).log)
 	@pass=0; fail=0; \
 	for group in $(SORT_GROUPS); do \
 	  log=$(SORT_BUILD)/group$$group.log; \
