@@ -32,6 +32,13 @@ export COVERAGE
 # Parallel C++ compile inside each Verilator build
 VERILATOR_JOBS  ?= $(JOBS)
 
+# Object cache of the Verilator builds. The tests keep only the runtime, which
+# is then compiled once for all unit benches. The mutant campaign sets its own
+# folder and keeps every object.
+export OBJCACHE       ?= $(abspath dv/scripts/objcache.sh)
+export OBJCACHE_DIR   ?= $(abspath $(BUILD)/objcache)
+export OBJCACHE_MATCH ?= */include/verilated*.cpp
+
 .PHONY: all lint lint-verilator lint-slang elab test help
 
 all: lint test elab

@@ -52,17 +52,15 @@ MUTANT_VERILATOR=$(command -v verilator)
 export MUTANT_VERILATOR
 export MUTANT_BUILD_JOBS=$build_jobs
 export MUTANT_CXX_OPT=${MUTANT_CXX_OPT:--O1}
-MUTANT_VERILATOR_ROOT=$(verilator --getenv VERILATOR_ROOT)
-MUTANT_TOOL_ID="$(verilator --version) $MUTANT_VERILATOR_ROOT $(g++ --version | head -n 1)"
-export MUTANT_VERILATOR_ROOT MUTANT_TOOL_ID
-export MUTANT_OBJCACHE="$PWD/dv/mutants/objcache.sh"
-export MUTANT_OBJCACHE_DIR="$PWD/$root/objcache"
+export MUTANT_OBJCACHE="$PWD/dv/scripts/objcache.sh"
+export OBJCACHE_DIR="$PWD/$root/objcache"
+export OBJCACHE_MATCH='*'
 export PATH="$PWD/dv/mutants/bin:$PATH"
 export TMPDIR=/tmp
 product=$PWD
 
 mkdir -p "$root"
-rm -rf "$root"/*.result "$root"/base-* "$MUTANT_OBJCACHE_DIR"
+rm -rf "$root"/*.result "$root"/base-* "$OBJCACHE_DIR"
 rows=$(python3 dv/mutants/mutate.py rows --table "$table") || exit 1
 
 # -----------------------------------------------------------------------------

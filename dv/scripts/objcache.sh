@@ -1,16 +1,17 @@
 #!/usr/bin/env bash
 # =============================================================================
 # objcache.sh
-# Object cache shared by the mutant builds
+# Object cache shared by the Verilator builds
 # =============================================================================
 # Called by the Verilator makefile as OBJCACHE, in front of the compiler. The
-# key is the compiler arguments, the preprocessed source and the tool versions,
-# so an object is reused only where the compiler would get the same input.
-# Rows of one unit differ in a few functions, so most of their objects and the
-# whole Verilator runtime are compiled once per campaign.
+# key is the compiler arguments, the preprocessed source and the compiler
+# version, so an object is reused only where the compiler would get the same
+# input. The Verilator runtime is then compiled once for all test builds, and
+# mutant rows of one unit, which differ in a few functions, share most of their
+# objects.
 set -euo pipefail
 
-cache=${MUTANT_OBJCACHE_DIR:-}
+cache=${OBJCACHE_DIR:-}
 [ -n "$cache" ] || exec "$@"
 
 # Output, source and the arguments that do not change the object
@@ -53,9 +54,14 @@ for arg in "$@"; do
   [ "$prev" = "-o" ] && out=$arg
   prev=$arg
 done
-if [ -z "$src" ]; then
-  exec "$@"
-fi
+# OBJCACHE_MATCH, a shell pattern of the source path, limits the cache to
+# some sources
+# shellcheck disable=SC2254
+case "$src" in
+  "") exec "$@" ;;
+  ${OBJCACHE_MATCH:-*}) ;;
+  *) exec "$@" ;;
+esac
 if [ -z "$out" ] || [ "$out" = next ]; then
   out=$(basename "${src%.cpp}").o
 fi
@@ -74,7 +80,7 @@ key=$({
   for arg in "$1" "${kept[@]}"; do
     printf '%s\n' "${arg//"$copy"/@copy}"
   done
-  printf '%s\n' "${MUTANT_TOOL_ID:-}"
+  "$1" --version | head -n 1
   cat "$text"
 } | sha256sum | cut -c1-40)
 
