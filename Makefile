@@ -32,6 +32,10 @@ export COVERAGE
 # Parallel C++ compile inside each Verilator build
 VERILATOR_JOBS  ?= $(JOBS)
 
+# Most unit benches run for seconds, so their models are compiled at -O1,
+# which builds faster than Verilator's default of -Os
+UNIT_CXX_OPT    := -MAKEFLAGS OPT_FAST=-O1
+
 # Object cache of the Verilator builds. The tests keep only the runtime, which
 # is then compiled once for all unit benches. The mutant campaign sets its own
 # folder and keeps every object.

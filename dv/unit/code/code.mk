@@ -13,7 +13,7 @@ CODE_OBJ      := $(MODEL_BUILD_DIR)/dbs_model.o $(MODEL_BUILD_DIR)/dbs_gen.o \
                  $(CODE_BUILD)/tb_code_dpi.o
 CODE_VFLAGS   := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
                  -Wno-BLKSEQ -Wno-INITIALDLY -Wno-UNUSEDPARAM \
-                 -Wno-WIDTHEXPAND -O2 -j $(VERILATOR_JOBS) rtl/lint.vlt $(COVERAGE_VFLAGS)
+                 -Wno-WIDTHEXPAND -O2 -j $(VERILATOR_JOBS) rtl/lint.vlt $(COVERAGE_VFLAGS) $(UNIT_CXX_OPT)
 CODE_TESTS    := range_coder code_lane
 # Plusargs of the benches, for example +job=NAME to run one command of code_lane
 CODE_ARGS     ?=
