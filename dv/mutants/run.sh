@@ -51,7 +51,7 @@ fi
 MUTANT_VERILATOR=$(command -v verilator)
 export MUTANT_VERILATOR
 export MUTANT_BUILD_JOBS=$build_jobs
-export MUTANT_CXX_OPT=${MUTANT_CXX_OPT:--O0}
+export MUTANT_CXX_OPT=${MUTANT_CXX_OPT:--O1}
 export MUTANT_OBJCACHE="$PWD/dv/scripts/objcache.sh"
 export OBJCACHE_DIR="$PWD/$root/objcache"
 export OBJCACHE_MATCH='*'
