@@ -20,7 +20,7 @@ TB_TESTS      ?= smoke reviewer \
                  ring_races abort_states timing_spread \
                  reg_same_cycle stats_reset short_blocks throughput
 TB_TESTS_TWO  ?= two_inst throughput_two
-# Runs of a minute of CPU or more, which start first under make -j
+# The longest runs, which start first under make -j
 TB_FIRST      := timing_spread two_inst random_jobs patterns many_small_after_large slot_reuse \
                  back_to_back
 
