@@ -32,6 +32,17 @@ export COVERAGE
 # Parallel C++ compile inside each Verilator build
 VERILATOR_JOBS  ?= $(JOBS)
 
+# Most unit benches run for seconds, so their models are compiled at -O1,
+# which builds faster than Verilator's default of -Os
+UNIT_CXX_OPT    := -MAKEFLAGS OPT_FAST=-O1
+
+# Object cache of the Verilator builds. The tests keep only the runtime, which
+# is then compiled once for all unit benches. The mutant campaign sets its own
+# folder and keeps every object.
+export OBJCACHE       ?= $(abspath dv/scripts/objcache.sh)
+export OBJCACHE_DIR   ?= $(abspath $(BUILD)/objcache)
+export OBJCACHE_MATCH ?= */include/verilated*.cpp
+
 .PHONY: all lint lint-verilator lint-slang elab test help
 
 all: lint test elab
@@ -94,10 +105,14 @@ include formal/formal.mk
 include syn/syn.mk
 include dv/gate/gate.mk
 
-# The top-level build is the longest, so it goes first under make -j
+# The top-level build is the longest, so it goes first under make -j. Make
+# starts jobs in one pass over the prerequisites, and a build whose prerequisite
+# is made in that pass waits for the next. The coverage flag and the sort
+# bench's objects are made before .WAIT (GNU make 4.4), so that the top-level
+# and sort builds start first.
 TESTS ?= test-top test-sort test-code test-sched test-mem test-common test-model
 
-test: $(TESTS)
+test: $(COVERAGE_FLAG) $(SORT_OBJ) .WAIT $(TESTS)
 
 # Register, queue and error paths at the top level, for the queue's mutants
 TOP_QUICK    := smoke regs abort halt invalid slverr reset_first
@@ -112,9 +127,10 @@ test-top-quick:
 # -----------------------------------------------------------------------------
 # The table dv/mutants/mutants.tsv lists deliberate test bugs. Each is applied to
 # a copy of the tree under build/mutants and run against its own test, or proved
-# equivalent with eqy. MUTANT_JOBS rows run at once (default nproc), each with a
+# equivalent with eqy. MUTANT_JOBS rows run at once (default JOBS), each with a
 # wall-clock limit of MUTANT_TIMEOUT seconds (default 1200).
 MUTANT_UNITS ?= common mem sort code sched queue
+MUTANT_JOBS  ?= $(JOBS)
 
 mutants:
-	dv/mutants/run.sh $(MUTANT_UNITS)
+	MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_UNITS)
