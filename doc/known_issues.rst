@@ -72,13 +72,14 @@ is fixed leaves the table.
        is defined at 1 MiB and is checked only by make test-top-perf and make
        test-sort-perf.
    * - K12
-     - Lint, test and elab took 11.0 minutes in CI against the aim of ten, and
-       the whole of .ci/run used 81.2 of its 90 CPU-minutes.
+     - The whole of .ci/run used 84.9 of its 90 CPU-minutes.
      - Measured by .ci/run on a clean clone with eight cores, on a machine
-       shared with a layout run: 16.3 minutes in all, of which test took 10.6
-       minutes and 50.4 CPU-minutes and mutants 3.9 minutes and 23.8
-       CPU-minutes. The largest top-level tests are random_jobs, patterns and
-       many_small_after_large, at 90 to 170 CPU-seconds each.
+       shared with a layout run and a synthesis run: 15.9 minutes in all,
+       with lint, test and elab in 9.7 minutes. Test took 52.5 CPU-minutes,
+       mutants 26.0 and formal 6.0. The longest top-level tests are
+       timing_spread, two_inst and random_jobs, at 160 to 220 CPU-seconds
+       each. CPU time on a loaded machine runs above that of an idle one, so
+       the margin on the CI machine is not known.
    * - K15
      - A start of dbs_read_requester with i_empty low would send its request
        even for a length of zero, which the memory master answers with no
