@@ -210,3 +210,47 @@ the design with the tail removed, found the tail covering the remaining work of
 every pass, with a smallest margin of 110 cycles at n = 4. Write traffic of the
 coding lanes and the copy is not counted in the tail and is listed in
 doc/known_issues.rst.
+
+5. Findings of the Unit Testbenches
+===================================
+
+The unit testbenches of the coding lane and the read requester were later
+rewritten to read only the ports of their unit. Their probes and a reading of
+the RTL against the users' contracts gave the findings of the following table.
+
+.. list-table:: Findings of the unit testbenches
+   :header-rows: 1
+   :widths: 5 30 8 27 20 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - U1
+     - A stop that reached a coding lane between an overflow and its result
+       gave a result with overflow set and stopped clear (seed 1, 4,000
+       random symbols, limits of 1,000 and 128 bytes, 193 of 193 stop cycles
+       of the window).
+     - Minor
+     - The stop state sets stopped on i_stop, and assertion
+       a_stop_sets_stopped holds the rule.
+     - test-code, group stop_after_overflow
+     - Run, passes
+   * - U2
+     - A start of the read requester with i_empty low and a length of zero
+       would open a request that the memory master never answers.
+     - Minor
+     - None in the requester. Both users mark a zero length as empty, and
+       assertion a_empty_for_zero_len checks it (doc/known_issues.rst K15).
+     - test-sort, test-top
+     - Open, checked by assertion
+   * - U3
+     - CODE_CYCLES is written for a block in which one lane overflowed after
+       the others had returned, and not when the overflow stopped a running
+       lane.
+     - Minor
+     - Not fixed (doc/known_issues.rst K28).
+     - None
+     - Open
