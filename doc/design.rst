@@ -394,18 +394,18 @@ timed before placement, so no net carries more buffers than ABC inserts.
    =========================  ==============================================
    Figure                     Value
    =========================  ==============================================
-   Worst setup slack          +418.5 ps (a port path into u_csr)
+   Worst setup slack          +323.4 ps (a port path into u_csr)
    Failing endpoints          0 of 125,983
    Total negative slack       0 ps
-   Standard cells             548,183
+   Standard cells             549,941
    Registers                  92,062
-   Standard cell area         75,192.66 um2
+   Standard cell area         75,285.51 um2
    Macros                     354 fakeregfile_128x64
    Macro area                 97,416.55 um2
-   Total area                 172,609.21 um2
+   Total area                 172,702.05 um2
    =========================  ==============================================
 
-The worst path inside the sort engine has +1,025.0 ps, and a scatter lane
+The worst path inside the sort engine has +1,043.0 ps, and a scatter lane
 synthesized on its own (make synth SYNTH_TOP=dbs_scatter_lane) has +552.4 ps,
 at one of its ports.
 
@@ -422,17 +422,17 @@ macro that its output drives.
    ======================  =========  =========  ===========  ======  ============
    Unit                    Cells      Registers  Cells (um2)  Macros  Macros (um2)
    ======================  =========  =========  ===========  ======  ============
-   u_sort_engine             160,977     25,912    21,659.73     338    93,013.54
-   u_mem_master              102,304     15,453    13,299.12      16     4,403.01
-   g_code[0].u_code_lane      58,502     10,269     8,214.42       0         0.00
-   g_code[1].u_code_lane      58,099     10,241     8,186.50       0         0.00
-   g_code[2].u_code_lane      58,056     10,239     8,181.80       0         0.00
-   g_code[3].u_code_lane      58,179     10,239     8,190.53       0         0.00
-   u_block_sched              20,960      4,093     3,112.12       0         0.00
-   u_stream_writer            19,306      3,836     2,784.68       0         0.00
-   u_job_queue                 9,108      1,433     1,216.31       0         0.00
-   u_csr                       2,629        347       342.82       0         0.00
-   dbs_top itself                 63          0         4.65       0         0.00
+   u_sort_engine             161,516     25,912    21,696.86     338     93,013.54
+   u_mem_master              102,179     15,445    13,281.51      16      4,403.01
+   g_code[0].u_code_lane      58,369     10,271     8,207.24       0          0.00
+   g_code[1].u_code_lane      58,775     10,240     8,227.48       0          0.00
+   g_code[2].u_code_lane      58,306     10,244     8,201.99       0          0.00
+   g_code[3].u_code_lane      58,820     10,239     8,222.48       0          0.00
+   u_block_sched              20,891      4,093     3,103.76       0          0.00
+   u_stream_writer            19,262      3,838     2,780.41       0          0.00
+   u_job_queue                 9,150      1,433     1,219.12       0          0.00
+   u_csr                       2,609        347       339.93       0          0.00
+   dbs_top itself                 64          0         4.73       0          0.00
    ======================  =========  =========  ===========  ======  ============
 
 The sort engine is the largest unit, with 338 of the 354 macros and 29% of the
@@ -445,16 +445,16 @@ table.
    ===============================  =========  =========  ===========  ======  ============
    Part                             Cells      Registers  Cells (um2)  Macros  Macros (um2)
    ===============================  =========  =========  ===========  ======  ============
-   g_lane[0].u_scatter_lane            28,542      5,069     3,838.75      76    20,914.29
-   g_lane[1].u_scatter_lane            28,468      5,066     3,836.22      76    20,914.29
-   g_lane[2].u_scatter_lane            28,440      5,066     3,830.62      76    20,914.29
-   g_lane[3].u_scatter_lane            28,292      5,066     3,820.70      76    20,914.29
-   g_lane[0].u_key_former               8,608        873     1,091.08       0         0.00
-   g_lane[1].u_key_former               7,028        749       905.39       0         0.00
-   g_lane[2].u_key_former               7,081        749       911.92       0         0.00
-   g_lane[3].u_key_former               7,154        749       914.50       0         0.00
-   u_ctrl                              12,070      1,837     1,807.88       2       550.38
-   16 histogram sections (total)        5,294        688       702.67      32     8,806.08
+   g_lane[0].u_scatter_lane            28,776      5,070     3,854.95      76     20,914.29
+   g_lane[1].u_scatter_lane            28,481      5,066     3,834.55      76     20,914.29
+   g_lane[2].u_scatter_lane            28,650      5,066     3,850.07      76     20,914.29
+   g_lane[3].u_scatter_lane            28,442      5,068     3,834.85      76     20,914.29
+   g_lane[0].u_key_former               8,655        872     1,092.55       0          0.00
+   g_lane[1].u_key_former               7,087        749       909.40       0          0.00
+   g_lane[2].u_key_former               7,068        749       909.17       0          0.00
+   g_lane[3].u_key_former               7,052        747       905.04       0          0.00
+   u_ctrl                              12,002      1,837     1,803.91       2        550.38
+   16 histogram sections (total)        5,303        688       702.36      32      8,806.08
    ===============================  =========  =========  ===========  ======  ============
 
 Each scatter lane holds 76 macros: 32 for its line RAM, 42 for its flush FIFO

@@ -137,7 +137,7 @@ requirements' figure.
 | One 16 MiB block of zero bytes at order 2, top level | transform time equal to T(n, k) | SORT_CYCLES 9,456,769 = T(n, k), job 13,653,105 cycles | `make test-max-block` (max_block_zero) |
 | One 16 MiB block of generated text at order 2, top level | transform time equal to T(n, k) | SORT_CYCLES 9,456,769 = T(n, k), job 30,421,440 cycles against a bound of 30,422,610, stream of 5,947,369 bytes equal to the model's | `make test-max-block` (max_block) |
 | Decisions per input byte on the generated text, order 4 | none | 2.26 | `make ratio` |
-| Worst setup slack of dbs_top in synthesis, slow corner | 2,780 ps clock | +418.5 ps, 0 of 125,983 endpoints failing | `make synth` |
+| Worst setup slack of dbs_top in synthesis, slow corner | 2,780 ps clock | +323.4 ps, 0 of 125,983 endpoints failing | `make synth` |
 | Mutant table of 32 rows | every row killed, proved equivalent or waived (at most two) | 28 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
 | CI run on a clean clone, eight cores | at most 30 minutes and 90 CPU-minutes | 15.9 minutes and 84.9 CPU-minutes on a machine shared with a layout and a synthesis run, lint, test and elab in 9.7 minutes against the aim of 10 | `.ci/run` |
 | Line and branch coverage of rtl/, unit and top-level tests | at least 90% each, every cover point of the test plan hit | 99.1% of lines (657 of 663), 99.1% of branches (1,015 of 1,024), 10 of 10 cover points | `make coverage` |
@@ -166,7 +166,7 @@ registers, area and macros per unit are given in doc/design.rst section 7.
 
 ## Physical design
 
-The top has about 548,000 cells, far above the 40,000 that one layout run can
+The top has about 550,000 cells, far above the 40,000 that one layout run can
 take here, so `make pnr` lays out every unit of the top on its own, from the
 same syn/config.mk and syn/constraint.sdc, one after the other. The units are
 dbs_csr, dbs_job_queue, dbs_mem_master, dbs_key_former, dbs_scatter_lane (with
