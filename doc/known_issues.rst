@@ -29,18 +29,22 @@ is fixed leaves the table.
        M21 and M24 left the table when their lines were removed, and M31 to
        M33 were drawn in their place.
    * - K4
-     - make pnr has laid out dbs_csr, dbs_job_queue and dbs_sort_ctrl, which
-       meet every check. dbs_mem_master stopped in clock tree synthesis, and
-       the other units have not been laid out.
-     - A unit of 10,000 cells took about an hour on the shared machine. In
-       dbs_mem_master (92,925 cells) the hold repair after clock tree
-       synthesis reached its buffer limit after 20,076 buffers, with the
-       worst hold slack still at -266.4 ps on u_read.r_data_r[59]. That
-       register takes read data from the AXI port, and the input minimum
-       delay of 130 ps in syn/constraint.sdc lies far below the clock
-       insertion delay of a unit that size. The input minimum delay must
-       follow the insertion delay of the peer's clock before that unit can
-       close. dbs_block_sched was being laid out when this revision was made.
+     - make pnr has laid out dbs_csr, dbs_sort_histogram and dbs_key_former,
+       which meet every check, and dbs_job_queue and dbs_sort_ctrl, which met
+       every check with the earlier port delays. dbs_mem_master misses after
+       two attempts, and dbs_stream_writer, dbs_block_sched, dbs_scatter_lane
+       and dbs_code_lane have not been laid out.
+     - The first attempt at dbs_mem_master (92,925 cells) stopped in clock
+       tree synthesis, where hold repair reached its buffer limit at the AXI
+       read-data inputs, because the input minimum delay was relative to the
+       ideal clock edge. With the port delays relative to the clock at a
+       register of the unit, the second attempt needed 265 hold buffers and
+       stopped in global routing with 231 overflowing edges of 5,970,042
+       (0.004%), all among the unit's 8,073 port pins at the edge of a die of
+       42,585 um2 at 40% utilization. A larger die or more pin layers for that
+       unit is the next step. A unit of 10,000 cells took about 30 minutes on
+       the shared machine, and dbs_mem_master 1 hour 45 minutes to global
+       routing.
    * - K5
      - Pin polarity and hold behaviour of the ASAP7 fakeram and fakeregfile
        macros are assumed (active-high enables, write mask 1 writes, output

@@ -171,20 +171,29 @@ take here, so `make pnr` lays out every unit of the top on its own, from the
 same syn/config.mk and syn/constraint.sdc, one after the other. The units are
 dbs_csr, dbs_job_queue, dbs_mem_master, dbs_key_former, dbs_scatter_lane (with
 its flush FIFO), dbs_sort_ctrl, dbs_sort_histogram, dbs_code_lane,
-dbs_block_sched and dbs_stream_writer. `make pnr-report` prints cells, area,
-setup and hold WNS and TNS at the WC and BC corners, DRC count and unrouted nets
-per unit, and fails on a missing report, a DRC, an unrouted net or a negative
+dbs_block_sched and dbs_stream_writer. Every port has a minimum and a maximum
+delay, given relative to the clock at one register of the unit, so that a peer
+on the same clock tree launches with the unit's own insertion delay
+(doc/interface.rst section 7). `make pnr-report` prints cells, area, setup and
+hold WNS and TNS at the WC and BC corners, DRC count and unrouted nets per
+unit, and fails on a missing report, a DRC, an unrouted net or a negative
 slack. The units laid out so far are given in the following table (slacks in
 ps at 2,780 ps).
 
 | Unit | Cells | Area with macros (um2) | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|
-| dbs_csr | 3,744 | 439.9 | +876.9 / 0 | +42.2 / 0 | +997.8 / 0 | +51.4 / 0 | 0 | 0 |
-| dbs_job_queue | 9,748 | 1,283.6 | +403.7 / 0 | +19.5 / 0 | +795.0 / 0 | +47.6 / 0 | 0 | 0 |
-| dbs_sort_ctrl | 16,755 and 2 macros | 2,787.6 | +741.4 / 0 | +35.1 / 0 | +1,370.4 / 0 | +3.5 / 0 | 0 | 0 |
+| dbs_csr | 3,744 | 439.9 | +845.1 / 0 | +103.6 / 0 | +997.8 / 0 | +33.8 / 0 | 0 | 0 |
+| dbs_sort_histogram | 917 and 2 macros | 633.9 | +1,583.6 / 0 | +74.9 / 0 | +1,659.5 / 0 | +18.8 / 0 | 0 | 0 |
+| dbs_key_former | 8,358 | 1,070.4 | +538.3 / 0 | +80.4 / 0 | +855.9 / 0 | +31.8 / 0 | 0 | 0 |
+| dbs_job_queue (earlier port delays) | 9,748 | 1,283.6 | +403.7 / 0 | +19.5 / 0 | +795.0 / 0 | +47.6 / 0 | 0 | 0 |
+| dbs_sort_ctrl (earlier port delays) | 16,755 and 2 macros | 2,787.6 | +741.4 / 0 | +35.1 / 0 | +1,370.4 / 0 | +3.5 / 0 | 0 | 0 |
 
-The other units have not been laid out yet, and dbs_mem_master stopped in
-clock tree synthesis on hold repair at its AXI read-data inputs
+The rows marked with earlier port delays were laid out when the port delays of
+syn/constraint.sdc were still relative to the ideal clock edge, and have not
+been laid out again. dbs_mem_master passed clock tree synthesis with 265 hold
+buffers, but global routing ended with 231 overflowing edges of 5,970,042, all
+among its 8,073 port pins at the edge of the die. dbs_stream_writer,
+dbs_block_sched, dbs_scatter_lane and dbs_code_lane have not been laid out
 (doc/known_issues.rst K4).
 
 The netlist checks of the release are given in the following table.
