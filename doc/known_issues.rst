@@ -29,8 +29,8 @@ is fixed leaves the table.
        M21 and M24 left the table when their lines were removed, and M31 to
        M33 were drawn in their place.
    * - K4
-     - make pnr has laid out dbs_csr, dbs_sort_histogram and dbs_key_former,
-       which meet every check, and dbs_job_queue and dbs_sort_ctrl, which met
+     - make pnr has laid out dbs_csr, dbs_sort_histogram, dbs_key_former and
+       dbs_job_queue, which meet every check, and dbs_sort_ctrl, which met
        every check with the earlier port delays. dbs_mem_master misses after
        two attempts, and dbs_stream_writer, dbs_block_sched, dbs_scatter_lane
        and dbs_code_lane have not been laid out.

@@ -185,11 +185,11 @@ ps at 2,780 ps).
 | dbs_csr | 3,744 | 439.9 | +845.1 / 0 | +103.6 / 0 | +997.8 / 0 | +33.8 / 0 | 0 | 0 |
 | dbs_sort_histogram | 917 and 2 macros | 633.9 | +1,583.6 / 0 | +74.9 / 0 | +1,659.5 / 0 | +18.8 / 0 | 0 | 0 |
 | dbs_key_former | 8,358 | 1,070.4 | +538.3 / 0 | +80.4 / 0 | +855.9 / 0 | +31.8 / 0 | 0 | 0 |
-| dbs_job_queue (earlier port delays) | 9,748 | 1,283.6 | +403.7 / 0 | +19.5 / 0 | +795.0 / 0 | +47.6 / 0 | 0 | 0 |
+| dbs_job_queue | 9,707 | 1,280.6 | +399.7 / 0 | +95.1 / 0 | +793.2 / 0 | +34.6 / 0 | 0 | 0 |
 | dbs_sort_ctrl (earlier port delays) | 16,755 and 2 macros | 2,787.6 | +741.4 / 0 | +35.1 / 0 | +1,370.4 / 0 | +3.5 / 0 | 0 | 0 |
 
-The rows marked with earlier port delays were laid out when the port delays of
-syn/constraint.sdc were still relative to the ideal clock edge, and have not
+The row marked with earlier port delays was laid out when the port delays of
+syn/constraint.sdc were still relative to the ideal clock edge, and has not
 been laid out again. dbs_mem_master passed clock tree synthesis with 265 hold
 buffers, but global routing ended with 231 overflowing edges of 5,970,042, all
 among its 8,073 port pins at the edge of the die. dbs_stream_writer,
