@@ -30,9 +30,9 @@ is fixed leaves the table.
        M33 were drawn in their place.
    * - K4
      - make pnr has laid out dbs_csr, dbs_sort_histogram, dbs_key_former and
-       dbs_job_queue, which meet every check, and dbs_sort_ctrl, which met
-       every check with the earlier port delays. dbs_mem_master misses after
-       two attempts, and dbs_stream_writer, dbs_block_sched, dbs_scatter_lane
+       dbs_job_queue, which meet every check. dbs_sort_ctrl misses hold at the
+       BC corner by 4.4 ps (TNS -39.0 ps), dbs_mem_master misses after two
+       attempts, and dbs_stream_writer, dbs_block_sched, dbs_scatter_lane
        and dbs_code_lane have not been laid out.
      - The first attempt at dbs_mem_master (92,925 cells) stopped in clock
        tree synthesis, where hold repair reached its buffer limit at the AXI
@@ -42,9 +42,14 @@ is fixed leaves the table.
        stopped in global routing with 231 overflowing edges of 5,970,042
        (0.004%), all among the unit's 8,073 port pins at the edge of a die of
        42,585 um2 at 40% utilization. A larger die or more pin layers for that
-       unit is the next step. A unit of 10,000 cells took about 30 minutes on
-       the shared machine, and dbs_mem_master 1 hour 45 minutes to global
-       routing.
+       unit is the next step. dbs_sort_ctrl met every check with the earlier
+       port delays (BC hold +3.5 ps), and under the present ones its worst
+       hold paths run from registers to the write-data pins of its bucket RAM
+       macro at the BC corner. A hold slack margin in the flow's repair
+       (HOLD_SLACK_MARGIN) of about 20 ps is the next step, with the other
+       units laid out again under it. A unit of 10,000 cells took about 30
+       minutes on the shared machine, and dbs_mem_master took 1 hour 45
+       minutes to global routing.
    * - K5
      - Pin polarity and hold behaviour of the ASAP7 fakeram and fakeregfile
        macros are assumed (active-high enables, write mask 1 writes, output

@@ -186,11 +186,11 @@ ps at 2,780 ps).
 | dbs_sort_histogram | 917 and 2 macros | 633.9 | +1,583.6 / 0 | +74.9 / 0 | +1,659.5 / 0 | +18.8 / 0 | 0 | 0 |
 | dbs_key_former | 8,358 | 1,070.4 | +538.3 / 0 | +80.4 / 0 | +855.9 / 0 | +31.8 / 0 | 0 | 0 |
 | dbs_job_queue | 9,707 | 1,280.6 | +399.7 / 0 | +95.1 / 0 | +793.2 / 0 | +34.6 / 0 | 0 | 0 |
-| dbs_sort_ctrl (earlier port delays) | 16,755 and 2 macros | 2,787.6 | +741.4 / 0 | +35.1 / 0 | +1,370.4 / 0 | +3.5 / 0 | 0 | 0 |
+| dbs_sort_ctrl | 15,891 and 2 macros | 2,741.4 | +960.6 / 0 | +41.9 / 0 | +1,490.9 / 0 | -4.4 / -39.0 | 0 | 0 |
 
-The row marked with earlier port delays was laid out when the port delays of
-syn/constraint.sdc were still relative to the ideal clock edge, and has not
-been laid out again. dbs_mem_master passed clock tree synthesis with 265 hold
+dbs_sort_ctrl misses hold at the BC corner by 4.4 ps, on register to macro
+write-data paths of its bucket RAM, where the layout under the earlier port
+delays had +3.5 ps. dbs_mem_master passed clock tree synthesis with 265 hold
 buffers, but global routing ended with 231 overflowing edges of 5,970,042, all
 among its 8,073 port pins at the edge of the die. dbs_stream_writer,
 dbs_block_sched, dbs_scatter_lane and dbs_code_lane have not been laid out
