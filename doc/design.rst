@@ -307,8 +307,9 @@ in the unit and top-level tests.
    * - dbs_flush_fifo
      - Every line leaves once, whole, in push order, with its index, beat
        numbers and data
-     - Full proof (k-induction, depth 3) at 4, 8 and 16 lines
-     - make formal (dbs_flush_fifo)
+     - Full proof (k-induction, depth 3) at 4, 8 and 16 lines, and at the
+       shipped 256 lines with the RAMs kept as solver arrays
+     - make formal (dbs_flush_fifo), make formal-long (dbs_flush_fifo_full)
    * - dbs_scatter_lane
      - Each record takes the next free slot of its bucket, so the slot lies
        inside the bucket's range, and once the lane has taken its records
@@ -318,8 +319,10 @@ in the unit and top-level tests.
    * - dbs_scatter_lane
      - No byte outside the lane's buckets is written, no byte is written
        twice, and every byte of the buckets is written by the end of the pass
-     - Bounded, depth 20, reduced package, no stalls
-     - make formal (dbs_scatter_lane)
+     - Bounded, depth 20, reduced package, no stalls, and depth 22 with free
+       record and write handshakes
+     - make formal (dbs_scatter_lane), make formal-long
+       (dbs_scatter_lane_stalls)
    * - dbs_job_queue
      - Jobs leave in ring order with the context of their index, at most four
        are held, every completion taken gets exactly one write to the ring
@@ -337,6 +340,18 @@ in the unit and top-level tests.
        with that status and no output
      - Full proof (k-induction, depth 3), shipped package
      - make formal (dbs_block_sched)
+   * - dbs_job_queue
+     - With the memory answering within 4 cycles, a completion offered while
+       the ring has room is taken and written within 16 cycles each, and a
+       posted descriptor with a free context is handed over within 16 cycles
+     - Full proof (k-induction, depth 24), shipped package
+     - make formal (dbs_job_queue, response)
+   * - dbs_block_sched
+     - While it holds a job, the scheduler makes a unit or completion
+       handshake at least every 20 cycles when its neighbours answer within
+       2 cycles
+     - Full proof (k-induction, depth 24), with a cover of two completions
+     - make formal-long (dbs_block_sched_progress)
 
 The job queue and the scheduler jobs have cover tasks that show their proofs
 are not vacuous. The job queue's cover run reaches a completion held on a full
@@ -347,16 +362,17 @@ The proofs leave out the following. The scatter lane is run with the package
 cut to four buckets, 8-line flush FIFOs and blocks of at most 63 slots, in key
 passes only (the record reader is idle), without a stop, and with the output
 array at address zero. Its write checks are bounded to 20 cycles, with records
-offered in every cycle and a write port that never stalls. No byte can be
-written before cycle 16, so the depth covers the first line writes of a pass
-but not the end of a pass of more than a few records. The check that every
+offered in every cycle and a write port that never stalls, and to 22 cycles
+with free handshakes. No byte can be written before cycle 16, so the depth
+covers the first line writes of a pass but not the end of a pass of more than
+a few records. The check that every
 byte has been written at the end of a pass therefore runs in simulation only
-(a_write_all in the bind file). The flush FIFO is proven at up to 16 lines,
-against 256 in the shipped lane. The job queue and the scheduler are proven at
+(a_write_all in the bind file). The job queue and the scheduler are proven at
 full size, with the register file replaced by the rule that DQ_PROD and
 CQ_CONS take only the writes that the register file accepts (interface section
-4.1). Only safety is proven, so that every job is eventually completed is shown
-by the top-level tests and not by a proof. The order check of the memory
+4.1). The response bounds of the job queue and the scheduler are not composed into
+one job time, so that every job is eventually completed is shown by the
+top-level tests and not by a proof. The order check of the memory
 master's write side uses the reduced package of eight write tags.
 
 7. Synthesis
