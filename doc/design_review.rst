@@ -172,7 +172,7 @@ passes of the plan and got L = "bbbababaaa" with primary index 4. That case is
 a directed test of the model, the sort engine and the top level.
 
 4. Review of the Pass Tail
-=========================
+==========================
 
 The pass tail was later changed from a fixed 8,704 cycles to a count that
 follows the block size (specification section 2.7). A reviewer who had no part
