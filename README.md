@@ -146,8 +146,9 @@ The compressed size is checked at the top level as well as on the model. Every
 RTL stream of every top-level test is compared byte for byte with the model's
 stream for the same input and options, and decoded back to its input by the
 model's decoder. The top-level runs of 1 MiB and more, with the 16 MiB block
-of text at order 2, were made on the RTL of this revision and gave the same
-cycle counts as on earlier revisions. They took 10 to 64 CPU-minutes per make
+of text at order 2, were made on the RTL of this revision before the coding
+lane's change for a stop after an overflow, which those runs do not reach, and
+gave the same cycle counts as on earlier revisions. They took 10 to 64 CPU-minutes per make
 target, and make test-max-block uses about 1.6 GB per test.
 
 The transform time T(n, k) per input byte follows from specification section
