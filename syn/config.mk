@@ -82,3 +82,12 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION    ?= 40
 export PLACE_DENSITY       ?= 0.55
 export MACRO_PLACE_HALO     = 2 2
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired at clock tree synthesis and after global routing, on
+# estimated parasitics. The routed parasitics move the hold slack of the
+# register-to-macro write-data paths by a few ps at the BC corner, so repair
+# aims 20 ps above zero at every corner.
+export HOLD_SLACK_MARGIN   ?= 20
