@@ -234,9 +234,12 @@ ERR_INDEX, ERR_ADDR and ERR_INFO are written on every error response. ERR_INDEX
 is not defined when ERR_INFO bit 3 is set, because a ring access belongs to no
 job.
 
-SORT_CYCLES is written when a block's sort ends and CODE_CYCLES when a block's
-coding ends, each as one 32-bit value. A read in the same cycle as an update
-returns either the whole old or the whole new value.
+SORT_CYCLES is written when a block's sort ends with its result, and
+CODE_CYCLES when all four coding lanes of a block have returned their
+substreams and the coded block fits its space, each as one 32-bit value. A
+sort or a coding that is stopped (by an error, an abort or an overflow of any
+lane or of the stream) leaves its register unchanged. A read in the same
+cycle as an update returns either the whole old or the whole new value.
 
 3.4 Interrupt
 -------------
