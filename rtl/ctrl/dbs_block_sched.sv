@@ -219,6 +219,7 @@ module dbs_block_sched
   logic                    sort_slot_r;
   logic                    sort_cmd_take;
   logic                    sort_res_take;
+  logic                    sort_job_stopped;
   logic      [CYCLE_W-1:0] sort_cycles_r;
 
   assign feed_issue = feed_ready && !feed_skip && feed_active_r && !sort_cmd_valid_r &&
@@ -227,6 +228,7 @@ module dbs_block_sched
 
   assign sort_cmd_take = sort_cmd_valid_r && i_sort_cmd_ready;
   assign sort_res_take = sort_active_r && i_sort_res_valid;
+  assign sort_job_stopped = job_stopped[slot_entry_r[sort_slot_r]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -262,7 +264,7 @@ module dbs_block_sched
       end
       if (sort_res_take) begin
         sort_active_r <= 1'b0;
-        if (!i_sort_res.stopped) begin
+        if (!i_sort_res.stopped && !sort_job_stopped) begin
           sort_cycles_r <= i_sort_res.cycles;
         end
       end
@@ -293,7 +295,7 @@ module dbs_block_sched
   assign o_sort_cmd_valid = sort_cmd_valid_r;
   assign o_sort_cmd       = sort_cmd_r;
   assign o_sort_res_ready = sort_active_r;
-  assign o_sort_stop      = sort_active_r && job_stopped[slot_entry_r[sort_slot_r]];
+  assign o_sort_stop      = sort_active_r && sort_job_stopped;
   assign o_sort_cycles    = sort_cycles_r;
 
   // ---------------------------------------------------------------------------
@@ -324,6 +326,7 @@ module dbs_block_sched
   logic                                  lanes_stopped;
   logic        [ CYCLE_W-1:0]            lanes_cycles;
   logic                                  code_fail;
+  logic                                  code_accept;
 
   assign code_entry = slot_entry_r[code_slot_r];
   assign code_dst = job_desc_r[code_entry].dst;
@@ -342,6 +345,11 @@ module dbs_block_sched
   // Capacity check of the coded block
   assign code_limit0 = code_room[LEN_W] ? '0 : code_room[LEN_W-1:0];
   assign code_fail = lanes_overflow || (code_end_r > OFFSET_W'(code_capacity));
+
+  // The job's stop is taken at the end of the sum check, not with the lane
+  // results, because the error report of a lane's last write reaches the
+  // scheduler after the lane has seen the response.
+  assign code_accept = !job_stopped[code_entry] && !lanes_stopped && !code_fail;
 
   dbs_sched_code u_code (
       .i_clk           (i_clk),
@@ -397,7 +405,7 @@ module dbs_block_sched
         CD_DONE: begin
           code_state_r <= CD_WAIT;
           code_slot_r  <= !code_slot_r;
-          if (!lanes_stopped) begin
+          if (code_accept) begin
             code_cycles_r <= lanes_cycles;
           end
         end
@@ -419,7 +427,7 @@ module dbs_block_sched
     if (code_state_r == CD_CHECK) begin
       code_end_r <= code_sum_a_r + code_sum_b_r;
     end
-    if (code_state_r == CD_DONE && !job_stopped[code_entry] && !lanes_stopped && !code_fail) begin
+    if (code_state_r == CD_DONE && code_accept) begin
       code_offset_r <= code_end_r[LEN_W-1:0];
     end
   end
@@ -633,7 +641,7 @@ module dbs_block_sched
             slot_state_r[s] <= SLOT_CODING;
           end else if (code_state_r == CD_DONE) begin
             slot_state_r[s] <= SLOT_CODED;
-            slot_dead_r[s]  <= job_stopped[code_entry] || lanes_stopped || code_fail;
+            slot_dead_r[s]  <= !code_accept;
           end
         end
         if (wr_slot_r == 1'(s)) begin
@@ -829,6 +837,26 @@ module dbs_block_sched
   a_ok_block_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wseq_issue_block |-> slot_end_r[wr_slot_r] <= wseq_capacity);
+
+  // Cycle registers, written only for a result of a sort or a coding that ran
+  // to its end without a stop and, for coding, fits its space
+  logic sort_finished;
+  logic code_finished;
+
+  assign sort_finished = sort_res_take && !i_sort_res.stopped && !o_sort_stop;
+  assign code_finished = (code_state_r == CD_DONE) && !job_stopped[code_entry] &&
+                         !lanes_stopped && !lanes_overflow &&
+                         (code_end_r <= OFFSET_W'(code_capacity));
+
+  a_sort_cycles_for_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sort_finished |=> $stable(
+      o_sort_cycles
+  ));
+
+  a_code_cycles_for_fitting_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !code_finished |=> $stable(
+      o_code_cycles
+  ));
 
   a_due_is_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
