@@ -140,8 +140,11 @@ module tb_code_model
               length = job.lane_len(blk, LANE);
               delay  = (cmd.count == 0) ? 1 : job.code_delay();
 
-              // A lane stops as soon as its substream passes the limit
-              if (length > cmd.out_limit) delay = $urandom_range(8, 2);
+              // A lane stops soon after its substream passes the limit, or
+              // late when the test must see the overflow after the others
+              if (length > cmd.out_limit) begin
+                delay = (job.force_delay != 0) ? job.force_delay : $urandom_range(8, 2);
+              end
             end else begin
               length = 0;
               delay  = 1;

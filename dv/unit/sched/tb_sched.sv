@@ -451,40 +451,109 @@ module tb_sched;
   // ---------------------------------------------------------------------------
   // Cycle counters, measured at the unit ports
   // ---------------------------------------------------------------------------
-  int unsigned want_sort_cycles;
-  int unsigned want_code_cycles;
-  int unsigned code_begin;
-  bit          code_open;
-  bit          code_any_stopped;
-  int unsigned code_results;
+  // The code cycle count is written four cycles after the last lane result,
+  // and a stop of the job up to the cycle before still drops the block
+  localparam int unsigned CODE_WRITE_LAG = 4;
+
+  int unsigned     want_sort_cycles;
+  int unsigned     want_code_cycles;
+  bit              sort_cycles_bad;
+  bit              code_cycles_bad;
+  bit              job_stop_seen    [JOBS];
+  int unsigned     job_stop_cycle   [JOBS];
+
+  bit              code_open;
+  int unsigned     code_begin;
+  int              code_ctx;
+  longint unsigned code_end;
+  bit              code_clean;
+  int unsigned     code_results;
+  bit              code_pending;
+  int unsigned     code_decide;
+  int unsigned     block_cycles;
+
+  int unsigned     sort_stop_races;
+  int unsigned     code_stop_drops;
+  int unsigned     code_fit_writes;
+
+  // Stop causes of a job as the scheduler samples them, from the cycle the
+  // job is handed over. An overflow is left out, because it stops the job only
+  // through a lane result or a sum check that the block itself shows.
+  function automatic void note_stop(input int ctx);
+    if (!job_stop_seen[ctx]) begin
+      job_stop_seen[ctx]  = 1'b1;
+      job_stop_cycle[ctx] = cycle;
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       want_sort_cycles = 0;
       want_code_cycles = 0;
+      sort_cycles_bad  = 1'b0;
+      code_cycles_bad  = 1'b0;
       code_open        = 1'b0;
+      code_pending     = 1'b0;
+      for (int j = 0; j < JOBS; j++) job_stop_seen[j] = 1'b0;
     end else begin
-      if (sort_cmd_valid && sort_cmd_ready && sort_cycles != want_sort_cycles)
-        tb_error($sformatf("sort cycles %0d, last result gave %0d", sort_cycles, want_sort_cycles));
-      if (sort_res_valid && sort_res_ready && !sort_res.stopped) want_sort_cycles = sort_res.cycles;
+      // Registers against the results of earlier cycles
+      if (sort_cycles != want_sort_cycles && !sort_cycles_bad)
+        tb_error($sformatf("sort cycles %0d, expected %0d", sort_cycles, want_sort_cycles));
+      if (code_cycles != want_code_cycles && !code_cycles_bad)
+        tb_error($sformatf("code cycles %0d, expected %0d", code_cycles, want_code_cycles));
+      sort_cycles_bad = (sort_cycles != want_sort_cycles);
+      code_cycles_bad = (code_cycles != want_code_cycles);
 
-      if (!code_open && code_cmd_valid != '0) begin
-        if (code_cycles != want_code_cycles)
-          tb_error($sformatf("code cycles %0d, expected %0d", code_cycles, want_code_cycles));
-        code_open        = 1'b1;
-        code_begin       = cycle;
-        code_any_stopped = 1'b0;
-        code_results     = 0;
+      // Stop causes
+      if (halt_abort) for (int j = 0; j < JOBS; j++) note_stop(j);
+      if (abort_valid) note_stop(int'(abort_job));
+      if (mem_err_valid && !((mem_err.is_write && mem_err.stream == STREAM_W'(WR_CMPL)) ||
+                             (!mem_err.is_write && mem_err.stream == STREAM_W'(RD_DESC))))
+        note_stop(int'(mem_err.job));
+      if (job_valid && job_ready) begin
+        job_stop_seen[job_bus.job]  = (job_bus.pre_status != STATUS_OK);
+        job_stop_cycle[job_bus.job] = cycle;
       end
+
+      // Sort results, kept unless stopped or taken with the stop raised
+      if (sort_res_valid && sort_res_ready) begin
+        if (!sort_res.stopped && !sort_stop) want_sort_cycles = sort_res.cycles;
+        if (!sort_res.stopped && sort_stop) sort_stop_races++;
+      end
+
+      // Coded blocks, from the first lane command to the last result
+      if (!code_open && code_cmd_valid != '0) begin
+        code_open    = 1'b1;
+        code_begin   = cycle;
+        code_ctx     = int'(code_cmd[0].job);
+        code_end     = 64'(code_cmd[0].out_addr) - 64'(cur_job[code_ctx].hw.desc.dst);
+        code_clean   = 1'b1;
+        code_results = 0;
+      end
+      if (code_open && code_stop != '0) code_clean = 1'b0;
       for (int q = 0; q < LANES; q++) begin
         if (code_res_valid[q] && code_res_ready[q]) begin
           code_results++;
-          if (code_res[q].stopped) code_any_stopped = 1'b1;
+          code_end += 64'(code_res[q].length);
+          if (code_res[q].stopped || code_res[q].overflow) code_clean = 1'b0;
         end
       end
       if (code_open && code_results == LANES) begin
-        code_open = 1'b0;
-        if (!code_any_stopped) want_code_cycles = cycle - code_begin + 1;
+        code_open    = 1'b0;
+        block_cycles = cycle - code_begin + 1;
+        if (code_clean && code_end <= 64'(cur_job[code_ctx].hw.desc.capacity)) begin
+          code_pending = 1'b1;
+          code_decide  = cycle + CODE_WRITE_LAG;
+        end
+      end
+      if (code_pending && cycle == code_decide) begin
+        code_pending = 1'b0;
+        if (job_stop_seen[code_ctx] && job_stop_cycle[code_ctx] < code_decide) begin
+          code_stop_drops++;
+        end else begin
+          want_code_cycles = block_cycles;
+          code_fit_writes++;
+        end
       end
     end
   end
@@ -494,6 +563,7 @@ module tb_sched;
   // ---------------------------------------------------------------------------
   int unsigned sort_stops;
   int unsigned lane_stops;
+  int unsigned lane_overflows;
   int unsigned writer_stops;
 
   always @(posedge clk) begin
@@ -501,6 +571,8 @@ module tb_sched;
       if (sort_res_valid && sort_res_ready && sort_res.stopped) sort_stops++;
       for (int q = 0; q < LANES; q++)
       if (code_res_valid[q] && code_res_ready[q] && code_res[q].stopped) lane_stops++;
+      for (int q = 0; q < LANES; q++)
+      if (code_res_valid[q] && code_res_ready[q] && code_res[q].overflow) lane_overflows++;
       if (writer_res_valid && writer_res_ready && writer_res.stopped) writer_stops++;
     end
   end
@@ -599,6 +671,7 @@ module tb_sched;
     TS_SORTED,
     TS_ISSUE,
     TS_CODE,
+    TS_CODE_END,
     TS_HDR,
     TS_BLOCK,
     TS_COPY,
@@ -613,6 +686,7 @@ module tb_sched;
   bit          trig_fired;
   int          trig_wait;
   bit          trig_sorted_seen;
+  int unsigned trig_takes;
 
   int          abort_q          [$];
   int          trig_prior_id;
@@ -682,6 +756,16 @@ module tb_sched;
         end
         TS_CODE: begin
           if (lane_job_id[0] == trig_job.id) begin
+            if (trig_wait > 0) trig_wait--;
+            else fire(ctx, RD_CODE0);
+          end
+        end
+        TS_CODE_END: begin
+          for (int q = 0; q < LANES; q++) begin
+            if (code_res_valid[q] && code_res_ready[q] && int'(code_cmd[q].job) == ctx)
+              trig_takes++;
+          end
+          if (trig_takes >= LANES) begin
             if (trig_wait > 0) trig_wait--;
             else fire(ctx, RD_CODE0);
           end
@@ -1138,6 +1222,7 @@ module tb_sched;
     quiet_fired      = 1'b0;
     trig_wait        = wait_cycles;
     trig_sorted_seen = 1'b0;
+    trig_takes       = 0;
   endfunction
 
   // An abort that lands between the coding decision and the lane commands
@@ -1145,7 +1230,7 @@ module tb_sched;
   // block coded without a stop. A block stopped while its lanes ran sits in
   // between, so that the two counts differ.
   task automatic test_abort_at_issue();
-    tb_job       jobs        [$];
+    tb_job       jobs         [$];
     tb_job       plain;
     tb_job       cut;
     tb_job       target;
@@ -1161,7 +1246,7 @@ module tb_sched;
     place(plain, 64'(plain.stream_len) + 5);
     jobs.push_back(plain);
     run_jobs(jobs, 40000);
-    want_cycles = want_code_cycles;
+    want_cycles       = want_code_cycles;
 
     cut               = make_job(900, 0, 2);
     cut.code_delay_lo = 400;
@@ -1190,13 +1275,235 @@ module tb_sched;
     if (!trig_fired) tb_error("abort at the sort result never sent");
     if (issue_stops == issue_before) tb_error("the abort missed the lane command issue");
     if (code_cycles != want_cycles)
-      tb_error($sformatf("code cycles %0d after a block stopped at issue, expected %0d",
-                         code_cycles, want_cycles));
+      tb_error(
+          $sformatf(
+          "code cycles %0d after a block stopped at issue, expected %0d", code_cycles, want_cycles
+          ));
 
     jobs.delete();
     jobs.push_back(fitted_job(700, 0, 3));
     run_jobs(jobs, 20000);
     end_test("abort_at_issue");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle registers
+  // ---------------------------------------------------------------------------
+  // A single block of 900 bytes, with lane timing set by the caller
+  function automatic tb_job cycles_job(input int unsigned code_lo, input int unsigned code_hi);
+    tb_job job;
+    job               = make_job(900, 0, 2);
+    job.code_delay_lo = code_lo;
+    job.code_delay_hi = code_hi;
+    job.lane_max      = 150;
+    job.build();
+    return job;
+  endfunction
+
+  // Runs one job and checks the code cycle count against the count before it
+  // or the cycles of the job's block
+  task automatic code_cycles_case(input string label, input tb_job job, input bit count_written);
+    tb_job       jobs         [$];
+    int unsigned count_before;
+    int unsigned want_count;
+    count_before = code_cycles;
+    jobs.push_back(job);
+    run_jobs(jobs, 40000);
+    if (trig_state != TS_NONE && !trig_fired) tb_error($sformatf("%s: stop never sent", label));
+    trig_state = TS_NONE;
+    want_count = count_written ? block_cycles : count_before;
+    if (code_cycles != want_count)
+      tb_error($sformatf("%s: code cycles %0d, expected %0d", label, code_cycles, want_count));
+    if (block_cycles == count_before)
+      tb_error($sformatf("%s: the block took as many cycles as the count before", label));
+  endtask
+
+  task automatic test_code_cycles();
+    tb_job       job;
+    int unsigned stops_before;
+    int unsigned overflows_before;
+    begin_test("code_cycles");
+
+    // Normal block
+    job = cycles_job(500, 500);
+    place(job, 64'(job.stream_len) + 5);
+    code_cycles_case("normal block", job, 1'b1);
+
+    // Lane 3 overflows after the others have returned
+    job             = cycles_job(20, 60);
+    job.force_block = 0;
+    job.force_lane  = 3;
+    job.force_len   = 32'(lay_area_limit()) + 7;
+    job.force_delay = 300;
+    job.build();
+    place(job, 64'(job.stream_len) + 10);
+    stops_before = lane_stops;
+    code_cycles_case("last lane 3 overflows", job, 1'b0);
+    if (lane_stops != stops_before) tb_error("last lane 3 overflows: a lane was stopped");
+    if (job.natural != STATUS_OVERFLOW) tb_error("last lane 3 overflows: job judged to fit");
+
+    // Lane 0 overflows its limit after the others have returned
+    job             = cycles_job(20, 60);
+    job.force_block = 0;
+    job.force_lane  = 0;
+    job.force_len   = 2000;
+    job.force_delay = 340;
+    job.build();
+    place(job, 64'(job.block_off[0]) + 32 + 600);
+    stops_before = lane_stops;
+    code_cycles_case("last lane 0 overflows", job, 1'b0);
+    if (lane_stops != stops_before) tb_error("last lane 0 overflows: a lane was stopped");
+
+    // Lane 2 overflows while the others run
+    job             = cycles_job(300, 400);
+    job.force_block = 0;
+    job.force_lane  = 2;
+    job.force_len   = 32'(lay_area_limit()) + 3;
+    job.build();
+    place(job, 64'(job.stream_len) + 10);
+    stops_before = lane_stops;
+    code_cycles_case("overflow while lanes run", job, 1'b0);
+    if (lane_stops - stops_before != LANES - 1)
+      tb_error("overflow while lanes run: the other lanes were not stopped");
+
+    // Every lane fits its limit, and the block passes the capacity by one byte
+    job = cycles_job(100, 200);
+    place(job, 64'(job.stream_len) - 9);
+    overflows_before = lane_overflows;
+    code_cycles_case("sum check fails", job, 1'b0);
+    if (lane_overflows != overflows_before) tb_error("sum check fails: a lane overflowed");
+
+    // The block fits exactly and the end marker does not
+    job = cycles_job(100, 200);
+    place(job, 64'(job.stream_len) - 8);
+    code_cycles_case("end marker overflows", job, 1'b1);
+
+    // Abort and error while the lanes run
+    job = cycles_job(300, 400);
+    place(job, 64'(job.stream_len) + 5);
+    job.forced   = STATUS_ABORTED;
+    stops_before = lane_stops;
+    arm(TS_CODE, job, 10);
+    code_cycles_case("abort while lanes run", job, 1'b0);
+    if (lane_stops == stops_before) tb_error("abort while lanes run: no lane was stopped");
+
+    job = cycles_job(300, 400);
+    place(job, 64'(job.stream_len) + 5);
+    job.forced   = STATUS_MEM_ERROR;
+    stops_before = lane_stops;
+    arm(TS_CODE, job, 10);
+    trig_abort = 1'b0;
+    code_cycles_case("error while lanes run", job, 1'b0);
+    if (lane_stops == stops_before) tb_error("error while lanes run: no lane was stopped");
+
+    // Abort and error after the last lane result, before the sum check ends
+    job = cycles_job(100, 200);
+    place(job, 64'(job.stream_len) + 5);
+    job.forced = STATUS_ABORTED;
+    arm(TS_CODE_END, job, 0);
+    code_cycles_case("abort after the lanes", job, 1'b0);
+
+    job = cycles_job(100, 200);
+    place(job, 64'(job.stream_len) + 5);
+    job.forced = STATUS_MEM_ERROR;
+    arm(TS_CODE_END, job, 0);
+    trig_abort = 1'b0;
+    code_cycles_case("error after the lanes", job, 1'b0);
+
+    // Abort once the block is coded
+    job = cycles_job(300, 400);
+    place(job, 64'(job.stream_len) + 5);
+    job.forced = STATUS_ABORTED;
+    arm(TS_CODE_END, job, 8);
+    code_cycles_case("abort after the sum check", job, 1'b1);
+
+    job = cycles_job(250, 250);
+    place(job, 64'(job.stream_len) + 5);
+    code_cycles_case("normal block after the stops", job, 1'b1);
+    end_test("code_cycles");
+  endtask
+
+  // Aborts swept across the end of a coding, each checked by the port model
+  task automatic test_code_cycles_window();
+    int unsigned drops_before;
+    int unsigned writes_before;
+    begin_test("code_cycles_window");
+    drops_before  = code_stop_drops;
+    writes_before = code_fit_writes;
+    for (int wait_cycles = 0; wait_cycles < 8; wait_cycles++) begin
+      tb_job jobs[$];
+      tb_job job;
+      job = cycles_job(100, 300);
+      place(job, 64'(job.stream_len) + 5);
+      job.forced = STATUS_ABORTED;
+      arm(TS_CODE_END, job, wait_cycles);
+      jobs.push_back(job);
+      run_jobs(jobs, 40000);
+      trig_state = TS_NONE;
+      if (!trig_fired)
+        tb_error($sformatf("abort %0d cycles after the lanes never sent", wait_cycles));
+    end
+    $display("  %0d blocks dropped by a stop after the lanes, %0d written",
+             code_stop_drops - drops_before, code_fit_writes - writes_before);
+    if (code_stop_drops - drops_before < 2 || code_fit_writes - writes_before < 4)
+      tb_error("the sweep missed one side of the end of the sum check");
+    end_test("code_cycles_window");
+  endtask
+
+  // The sort cycle count after a normal sort, a stopped sort and a sort whose
+  // result is taken with the stop raised
+  task automatic test_sort_cycles();
+    tb_job       jobs         [$];
+    tb_job       job;
+    int unsigned races_before;
+    begin_test("sort_cycles");
+
+    job               = make_job(900, 0, 2);
+    job.sort_delay_lo = 400;
+    job.sort_delay_hi = 400;
+    job.build();
+    place(job, 64'(job.stream_len) + 5);
+    jobs.push_back(job);
+    run_jobs(jobs, 40000);
+    if (sort_cycles != 400) tb_error($sformatf("sort cycles %0d after a sort of 400", sort_cycles));
+
+    job               = make_job(900, 0, 2);
+    job.sort_delay_lo = 300;
+    job.sort_delay_hi = 300;
+    job.build();
+    place(job, 64'(job.stream_len) + 5);
+    job.forced = STATUS_ABORTED;
+    arm(TS_SORT, job, 20);
+    jobs.delete();
+    jobs.push_back(job);
+    run_jobs(jobs, 40000);
+    trig_state = TS_NONE;
+    if (sort_cycles != 400)
+      tb_error($sformatf("sort cycles %0d after an aborted sort, expected 400", sort_cycles));
+
+    // Aborts landing near the end of the sort, checked by the port model. The
+    // long coding keeps the late aborts ahead of the completion.
+    races_before = sort_stop_races;
+    for (int wait_cycles = 288; wait_cycles < 300; wait_cycles++) begin
+      job               = make_job(900, 0, 2);
+      job.sort_delay_lo = 300;
+      job.sort_delay_hi = 300;
+      job.code_delay_lo = 400;
+      job.code_delay_hi = 400;
+      job.build();
+      place(job, 64'(job.stream_len) + 5);
+      job.forced = STATUS_ABORTED;
+      arm(TS_SORT, job, wait_cycles);
+      jobs.delete();
+      jobs.push_back(job);
+      run_jobs(jobs, 40000);
+      trig_state = TS_NONE;
+      if (!trig_fired)
+        tb_error($sformatf("abort %0d cycles into the sort never sent", wait_cycles));
+    end
+    $display("  %0d sort results taken with the stop raised", sort_stop_races - races_before);
+    if (sort_stop_races == races_before) tb_error("no sort result was taken with the stop raised");
+    end_test("sort_cycles");
   endtask
 
   task automatic test_halt_abort();
@@ -1625,6 +1932,9 @@ module tb_sched;
     if (want("no_backpressure")) test_no_backpressure();
     if (want("completion_stall")) test_cmpl_stall();
     if (want("abort_at_issue")) test_abort_at_issue();
+    if (want("code_cycles")) test_code_cycles();
+    if (want("code_cycles_window")) test_code_cycles_window();
+    if (want("sort_cycles")) test_sort_cycles();
 
     if (want("writer_headers")) test_writer_headers();
     if (want("writer_blocks")) test_writer_blocks();
