@@ -251,6 +251,9 @@ the RTL against the users' contracts gave the findings of the following table.
        the others had returned, and not when the overflow stopped a running
        lane.
      - Minor
-     - Not fixed (doc/known_issues.rst K28).
-     - None
-     - Open
+     - CODE_CYCLES is written only when the block is kept, that is when no
+       lane stopped or overflowed, the sum check passes and the job is not
+       stopped by the end of the sum check. Assertion
+       a_code_cycles_for_fitting_block states the rule.
+     - test-sched (code_cycles, code_cycles_window, sort_cycles)
+     - Run, passes

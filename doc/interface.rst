@@ -238,7 +238,10 @@ SORT_CYCLES is written when a block's sort ends with its result, and
 CODE_CYCLES when all four coding lanes of a block have returned their
 substreams and the coded block fits its space, each as one 32-bit value. A
 sort or a coding that is stopped (by an error, an abort or an overflow of any
-lane or of the stream) leaves its register unchanged. A read in the same
+lane or of the stream) leaves its register unchanged. A stop of the job that
+comes before its sort result is taken, or within the four cycles after its
+last lane result in which the coded block is checked against its space, is a
+stop of that sort or coding. A read in the same
 cycle as an update returns either the whole old or the whole new value.
 
 3.4 Interrupt

@@ -177,12 +177,14 @@ is fixed leaves the table.
      - read_slang defines SYNTHESIS, so the formal jobs read the RTL without
        its ifndef SYNTHESIS blocks. Those assertions run in simulation only,
        and the formal harnesses state their own properties.
-   * - K28
-     - CODE_CYCLES is not written for a block whose coding was stopped, but
-       it is written for a block in which one lane overflowed after every
-       other lane had returned. The documents state neither case.
-     - dbs_block_sched takes the lane cycles whenever no lane result has
-       stopped set. An overflow stops the lanes still running, so whether
-       CODE_CYCLES changes after an overflowed block depends on the order in
-       which the lanes finish. This was found by reading the scheduler and has
-       not been simulated.
+   * - K29
+     - SORT_CYCLES stays unchanged after a write error on the last write of a
+       sort only because the error stops the job one cycle before the sort
+       engine would offer its result.
+     - The memory master reports a write error two cycles after the write
+       response, and the scheduler stops the job one cycle later. The sort
+       engine ends its last pass in that same cycle, and its stop input takes
+       priority, so no cycle is spare. One more register on the error path
+       would let SORT_CYCLES take the cycles of a sort whose data had an
+       error. The coding has four cycles to spare. This was found by reading
+       the RTL and has not been simulated.
