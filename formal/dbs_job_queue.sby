@@ -54,3 +54,4 @@ rtl/common/dbs_ram_1r1w.sv
 rtl/common/dbs_fifo.sv
 rtl/ctrl/dbs_job_queue.sv
 formal/dbs_job_queue_formal.sv
+formal/dbs_wait_bound.sv

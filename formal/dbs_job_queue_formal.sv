@@ -3,6 +3,10 @@
 // Formal harness of the job queue and completion ring
 // =============================================================================
 
+// The wait bound module is included here, so the jobs of this harness list it
+// only under [files]
+`include "dbs_wait_bound.sv"
+
 module dbs_job_queue_formal
   import dbs_pkg::*;
 #(
@@ -355,7 +359,6 @@ module dbs_job_queue_formal
   // ---------------------------------------------------------------------------
   // Response times
   // ---------------------------------------------------------------------------
-  localparam int unsigned WAIT_W = $clog2(WAIT + 1);
   localparam int unsigned BOUND_W = $clog2(BOUND + 1);
 
   if (RESPONSE != 0) begin : g_response
@@ -364,11 +367,6 @@ module dbs_job_queue_formal
     logic               posted;
     logic               context_free;
     logic               ring_room;
-    logic [ WAIT_W-1:0] cmd_stall_r;
-    logic [ WAIT_W-1:0] data_stall_r;
-    logic [ WAIT_W-1:0] req_stall_r;
-    logic [ WAIT_W-1:0] beat_gap_r;
-    logic [ WAIT_W-1:0] resp_gap_r;
     logic [BOUND_W-1:0] cmpl_wait_r;
     logic [BOUND_W-1:0] entry_wait_r;
     logic [BOUND_W-1:0] job_wait_r;
@@ -379,39 +377,52 @@ module dbs_job_queue_formal
     assign context_free = IDX_W'(handed - cq_prod) < IDX_W'(JOBS);
     assign ring_room    = IDX_W'(cmpl_count_r - i_cfg.cq_cons) < IDX_W'(RING_ENTRIES);
 
-    // Environment waits
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        cmd_stall_r  <= '0;
-        data_stall_r <= '0;
-        req_stall_r  <= '0;
-        beat_gap_r   <= '0;
-        resp_gap_r   <= '0;
-      end else begin
-        cmd_stall_r  <= (wr_cmd_valid && !i_wr_cmd_ready) ? cmd_stall_r + 1'b1 : '0;
-        data_stall_r <= (wr_data_valid && !i_wr_data_ready) ? data_stall_r + 1'b1 : '0;
-        req_stall_r  <= (rd_req_valid && !i_rd_req_ready) ? req_stall_r + 1'b1 : '0;
-        beat_gap_r   <= ((owed_r != '0) && !i_rd_data_valid && !rd_cancel) ? beat_gap_r + 1'b1 : '0;
-        resp_gap_r   <= ((wr_open_r != '0) && !i_wr_resp_valid) ? resp_gap_r + 1'b1 : '0;
-      end
-    end
-
     // The memory master takes every command and beat and returns every
     // read beat and write response within WAIT cycles
-    m_cmd_taken :
-    assume property (@(posedge i_clk) (cmd_stall_r != WAIT_W'(WAIT)) || i_wr_cmd_ready);
+    dbs_wait_bound #(
+        .WAIT(WAIT)
+    ) u_cmd (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_waiting(wr_cmd_valid),
+        .i_done   (i_wr_cmd_ready)
+    );
 
-    m_data_taken :
-    assume property (@(posedge i_clk) (data_stall_r != WAIT_W'(WAIT)) || i_wr_data_ready);
+    dbs_wait_bound #(
+        .WAIT(WAIT)
+    ) u_data (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_waiting(wr_data_valid),
+        .i_done   (i_wr_data_ready)
+    );
 
-    m_req_taken :
-    assume property (@(posedge i_clk) (req_stall_r != WAIT_W'(WAIT)) || i_rd_req_ready);
+    dbs_wait_bound #(
+        .WAIT(WAIT)
+    ) u_req (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_waiting(rd_req_valid),
+        .i_done   (i_rd_req_ready)
+    );
 
-    m_beat_comes :
-    assume property (@(posedge i_clk) (beat_gap_r != WAIT_W'(WAIT)) || i_rd_data_valid);
+    dbs_wait_bound #(
+        .WAIT(WAIT)
+    ) u_beat (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_waiting((owed_r != '0) && !rd_cancel),
+        .i_done   (i_rd_data_valid)
+    );
 
-    m_resp_comes :
-    assume property (@(posedge i_clk) (resp_gap_r != WAIT_W'(WAIT)) || i_wr_resp_valid);
+    dbs_wait_bound #(
+        .WAIT(WAIT)
+    ) u_resp (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_waiting(wr_open_r != '0),
+        .i_done   (i_wr_resp_valid)
+    );
 
     // The scheduler takes a job whenever it holds fewer than JOBS, which the
     // scheduler proof shows (h_valid)
