@@ -3,6 +3,10 @@
 // Formal harness of the block scheduler completions
 // =============================================================================
 
+// The wait bound module is included here, so the jobs of this harness list it
+// only under [files]
+`include "dbs_wait_bound.sv"
+
 module dbs_block_sched_formal
   import dbs_pkg::*;
 #(
@@ -274,108 +278,116 @@ module dbs_block_sched_formal
   // ---------------------------------------------------------------------------
   // Progress
   // ---------------------------------------------------------------------------
-  localparam int unsigned WAIT_W = $clog2(WAIT + 1);
   localparam int unsigned BOUND_W = $clog2(BOUND + 1);
 
   if (RESPONSE != 0) begin : g_response
-    logic                           sort_idle_wait;
-    logic                           event_seen;
-    logic [ WAIT_W-1:0]             sort_cmd_stall_r;
-    logic [ WAIT_W-1:0]             sort_res_gap_r;
-    logic [ WAIT_W-1:0]             sort_idle_gap_r;
-    logic [  LANES-1:0][WAIT_W-1:0] code_cmd_stall_r;
-    logic [  LANES-1:0][WAIT_W-1:0] code_res_gap_r;
-    logic [ WAIT_W-1:0]             writer_cmd_stall_r;
-    logic [ WAIT_W-1:0]             writer_res_gap_r;
-    logic [ WAIT_W-1:0]             cmpl_stall_r;
-    logic [   JOBS-1:0][WAIT_W-1:0] busy_gap_r;
-    logic [   JOBS-1:0]             drained;
-    logic [ ADDR_W-1:0]             scratch_base_r;
-    logic [BCODE_W-1:0]             scratch_block_r;
-    logic                           after_reset_r;
-    logic [BOUND_W-1:0]             quiet_r;
-
-    assign sort_idle_wait = (sort_open_r == '0) && !sort_cmd_valid && !i_sort_idle;
+    logic               event_seen;
+    logic [   JOBS-1:0] drained;
+    logic [ ADDR_W-1:0] scratch_base_r;
+    logic [BCODE_W-1:0] scratch_block_r;
+    logic               after_reset_r;
+    logic [BOUND_W-1:0] quiet_r;
 
     // A job's own memory traffic is all that can hold it once its units are done
     for (genvar entry = 0; entry < JOBS; entry++) begin : g_drained
       assign drained[entry] = u_dut.job_valid_r[entry] && u_dut.job_feed_done_r[entry] &&
           u_dut.job_write_done_r[entry] && !u_dut.job_in_slot[entry] &&
-          !u_dut.job_in_writer[entry] && i_job_busy[u_dut.job_ctx_r[entry]];
-    end
-
-    // Environment waits
-    always_ff @(posedge i_clk) begin
-      after_reset_r   <= !i_rst_n;
-      scratch_base_r  <= i_scratch_base;
-      scratch_block_r <= i_scratch_block;
-      if (!i_rst_n) begin
-        sort_cmd_stall_r   <= '0;
-        sort_res_gap_r     <= '0;
-        sort_idle_gap_r    <= '0;
-        code_cmd_stall_r   <= '0;
-        code_res_gap_r     <= '0;
-        writer_cmd_stall_r <= '0;
-        writer_res_gap_r   <= '0;
-        cmpl_stall_r       <= '0;
-        busy_gap_r         <= '0;
-      end else begin
-        sort_cmd_stall_r <= (sort_cmd_valid && !i_sort_cmd_ready) ? sort_cmd_stall_r + 1'b1 : '0;
-        sort_res_gap_r   <= ((sort_open_r != '0) && !i_sort_res_valid) ? sort_res_gap_r + 1'b1 : '0;
-        sort_idle_gap_r  <= sort_idle_wait ? sort_idle_gap_r + 1'b1 : '0;
-        for (int lane = 0; lane < LANES; lane++) begin
-          code_cmd_stall_r[lane] <= (code_cmd_valid[lane] && !i_code_cmd_ready[lane]) ?
-              code_cmd_stall_r[lane] + 1'b1 : '0;
-          code_res_gap_r[lane] <= ((code_open_r[lane] != '0) && !i_code_res_valid[lane]) ?
-              code_res_gap_r[lane] + 1'b1 : '0;
-        end
-        writer_cmd_stall_r <= (writer_cmd_valid && !i_writer_cmd_ready) ?
-            writer_cmd_stall_r + 1'b1 : '0;
-        writer_res_gap_r <= ((writer_open_r != '0) && !i_writer_res_valid) ?
-            writer_res_gap_r + 1'b1 : '0;
-        cmpl_stall_r <= (cmpl_valid && !i_cmpl_ready) ? cmpl_stall_r + 1'b1 : '0;
-        for (int entry = 0; entry < JOBS; entry++) begin
-          busy_gap_r[entry] <= drained[entry] ? busy_gap_r[entry] + 1'b1 : '0;
-        end
-      end
+          !u_dut.job_in_writer[entry];
     end
 
     // Every command, result and completion handshake of the units, the
     // memory master and the job queue comes within WAIT cycles, the sort
     // engine is idle within WAIT cycles of its last result, and the scratch
     // registers are not written while jobs run
-    m_sort_cmd :
-    assume property (@(posedge i_clk) (sort_cmd_stall_r != WAIT_W'(WAIT)) || i_sort_cmd_ready);
+    dbs_wait_bound #(
+        .WAIT(WAIT)
+    ) u_sort_cmd (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_waiting(sort_cmd_valid),
+        .i_done   (i_sort_cmd_ready)
+    );
 
-    m_sort_res_comes :
-    assume property (@(posedge i_clk) (sort_res_gap_r != WAIT_W'(WAIT)) || i_sort_res_valid);
+    dbs_wait_bound #(
+        .WAIT(WAIT)
+    ) u_sort_res (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_waiting(sort_open_r != '0),
+        .i_done   (i_sort_res_valid)
+    );
 
-    m_sort_idle :
-    assume property (@(posedge i_clk) (sort_idle_gap_r != WAIT_W'(WAIT)) || i_sort_idle);
+    dbs_wait_bound #(
+        .WAIT(WAIT)
+    ) u_sort_idle (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_waiting((sort_open_r == '0) && !sort_cmd_valid),
+        .i_done   (i_sort_idle)
+    );
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_fair
-      m_code_cmd :
-      assume property (@(posedge i_clk)
-          (code_cmd_stall_r[lane] != WAIT_W'(WAIT)) || i_code_cmd_ready[lane]);
+      dbs_wait_bound #(
+          .WAIT(WAIT)
+      ) u_code_cmd (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_waiting(code_cmd_valid[lane]),
+          .i_done   (i_code_cmd_ready[lane])
+      );
 
-      m_code_res_comes :
-      assume property (@(posedge i_clk)
-          (code_res_gap_r[lane] != WAIT_W'(WAIT)) || i_code_res_valid[lane]);
+      dbs_wait_bound #(
+          .WAIT(WAIT)
+      ) u_code_res (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_waiting(code_open_r[lane] != '0),
+          .i_done   (i_code_res_valid[lane])
+      );
     end
 
-    m_writer_cmd :
-    assume property (@(posedge i_clk) (writer_cmd_stall_r != WAIT_W'(WAIT)) || i_writer_cmd_ready);
+    dbs_wait_bound #(
+        .WAIT(WAIT)
+    ) u_writer_cmd (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_waiting(writer_cmd_valid),
+        .i_done   (i_writer_cmd_ready)
+    );
 
-    m_writer_res_comes :
-    assume property (@(posedge i_clk) (writer_res_gap_r != WAIT_W'(WAIT)) || i_writer_res_valid);
+    dbs_wait_bound #(
+        .WAIT(WAIT)
+    ) u_writer_res (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_waiting(writer_open_r != '0),
+        .i_done   (i_writer_res_valid)
+    );
 
-    m_cmpl_taken :
-    assume property (@(posedge i_clk) (cmpl_stall_r != WAIT_W'(WAIT)) || i_cmpl_ready);
+    dbs_wait_bound #(
+        .WAIT(WAIT)
+    ) u_cmpl (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_waiting(cmpl_valid),
+        .i_done   (i_cmpl_ready)
+    );
 
     for (genvar entry = 0; entry < JOBS; entry++) begin : g_busy_fair
-      m_busy_ends :
-      assume property (@(posedge i_clk)
-          (busy_gap_r[entry] != WAIT_W'(WAIT)) || !i_job_busy[u_dut.job_ctx_r[entry]]);
+      dbs_wait_bound #(
+          .WAIT(WAIT)
+      ) u_busy (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_waiting(drained[entry]),
+          .i_done   (!i_job_busy[u_dut.job_ctx_r[entry]])
+      );
+    end
+
+    always_ff @(posedge i_clk) begin
+      after_reset_r   <= !i_rst_n;
+      scratch_base_r  <= i_scratch_base;
+      scratch_block_r <= i_scratch_block;
     end
 
     m_scratch_held :
@@ -402,8 +414,9 @@ module dbs_block_sched_formal
     // Induction helpers of the progress proof
     // -------------------------------------------------------------------------
 
-    // State encodings of the scheduler, which the frontend cannot read by
-    // hierarchical name
+    // Scheduler state encodings, kept equal to its enums by hand. The frontend
+    // fails on an enum name read through u_dut, and reads one into a constant
+    // only with --allow-hierarchical-const, which the read command does not pass.
     localparam logic [2:0] SLOT_FREE = 3'd0;
     localparam logic [2:0] SLOT_SORTING = 3'd1;
     localparam logic [2:0] SLOT_SORTED = 3'd2;
