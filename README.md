@@ -113,7 +113,7 @@ shared with a layout run.
 |---|---|---|---|
 | dbs_flush_fifo_full | lines leave the flush FIFO once each and in order, at the shipped 256 lines and 21-bit line indices | k-induction, depth 3 | passes, 3.6 minutes, 1.9 CPU-minutes |
 | dbs_scatter_lane_stalls | no byte outside its buckets, none twice, every byte by the end of the pass, four buckets, free record and write handshakes | bounded, 22 cycles from reset | passes, 6.6 minutes, 4.5 CPU-minutes |
-| dbs_block_sched_progress | the scheduler makes a unit or completion handshake at least every 20 cycles while it holds a job, with units, job queue and memory answering within 2 cycles | k-induction, depth 24, and a cover of two completions at depth 30 | passes, 1.5 minutes, 1.6 CPU-minutes on a machine loaded by other runs |
+| dbs_block_sched_progress | the scheduler makes a unit or completion handshake at least every 20 cycles while it holds a job, with units, job queue and memory answering within 2 cycles | k-induction, depth 24, and a cover of two completions at depth 30 | passes, 1.5 minutes, 1.6 CPU-minutes |
 
 ## Measured results
 
