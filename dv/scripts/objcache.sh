@@ -84,12 +84,19 @@ key=$({
   cat "$text"
 } | sha256sum | cut -c1-40)
 
+# Builds that start together compile the same runtime objects, so a miss
+# holds a lock on its key until the object is stored, and the other callers
+# wait for it rather than compile it again
+mkdir -p "$cache"
+if command -v flock >/dev/null; then
+  exec 9>"$cache/$key.lock"
+  flock 9
+fi
 if [ -f "$cache/$key" ]; then
   cp "$cache/$key" "$out"
   exit 0
 fi
 
 "$@"
-mkdir -p "$cache"
 cp "$out" "$cache/$key.$$"
 mv "$cache/$key.$$" "$cache/$key"
