@@ -32,8 +32,8 @@ export COVERAGE
 # Parallel C++ compile inside each Verilator build
 VERILATOR_JOBS  ?= $(JOBS)
 
-# Most unit benches run for seconds, so their models are compiled at -O1,
-# which builds faster than Verilator's default of -Os
+# The unit bench models are compiled at -O1, which builds faster than
+# Verilator's default of -Os and also runs the sort bench faster
 UNIT_CXX_OPT    := -MAKEFLAGS OPT_FAST=-O1
 
 # Object cache of the Verilator builds. The tests keep only the runtime, which

@@ -14,7 +14,7 @@ SORT_C       := dv/model/dbs_model.c dv/model/dbs_gen.c dv/unit/sort/tb_sort_dpi
 SORT_CFLAGS  := -O2 -Idv/model -I$(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 SORT_VFLAGS  := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
                 -Wno-BLKSEQ -Wno-UNUSEDPARAM -x-assign unique -x-initial unique -O2 -j $(VERILATOR_JOBS) \
-                $(COVERAGE_VFLAGS)
+                $(COVERAGE_VFLAGS) $(UNIT_CXX_OPT)
 SORT_OBJ     := $(patsubst %.c,$(SORT_BUILD)/c/%.o,$(notdir $(SORT_C)))
 SORT_GROUPS  := 0 1 2 3 4 5 6 7 8 9 10 12
 # The longest groups, which start first under make -j
