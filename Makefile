@@ -33,8 +33,12 @@ export COVERAGE
 VERILATOR_JOBS  ?= $(JOBS)
 
 # The unit bench models are compiled at -O1, which builds faster than
-# Verilator's default of -Os and also runs the sort bench faster
+# Verilator's default of -Os and also runs the sort bench faster. The
+# scheduler, memory master and range coder benches build large models and run
+# for seconds, so they are compiled at -O0, which saves more build time than
+# it adds run time.
 UNIT_CXX_OPT    := -MAKEFLAGS OPT_FAST=-O1
+UNIT_CXX_NOOPT  := -MAKEFLAGS OPT_FAST=-O0
 
 # Object cache of the Verilator builds. The tests keep only the runtime, which
 # is then compiled once for all unit benches. The mutant campaign sets its own

@@ -13,7 +13,7 @@ CODE_OBJ      := $(MODEL_BUILD_DIR)/dbs_model.o $(MODEL_BUILD_DIR)/dbs_gen.o \
                  $(CODE_BUILD)/tb_code_dpi.o
 CODE_VFLAGS   := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
                  -Wno-BLKSEQ -Wno-INITIALDLY -Wno-UNUSEDPARAM \
-                 -Wno-WIDTHEXPAND -O2 -j $(VERILATOR_JOBS) rtl/lint.vlt $(COVERAGE_VFLAGS) $(UNIT_CXX_OPT)
+                 -Wno-WIDTHEXPAND -O2 -j $(VERILATOR_JOBS) rtl/lint.vlt $(COVERAGE_VFLAGS)
 CODE_TESTS    := range_coder code_lane
 # Plusargs of the benches, for example +job=NAME to run one command of code_lane
 CODE_ARGS     ?=
@@ -27,13 +27,13 @@ $(CODE_BUILD)/tb_code_dpi.o: dv/unit/code/tb_code_dpi.c $(MODEL_HEADERS)
 
 $(CODE_BUILD)/range_coder/Vtb_dbs_range_coder: $(CODE_RTL) dv/unit/code/tb_dbs_range_coder.sv $(CODE_OBJ) \
                                                  $(COVERAGE_FLAG)
-	$(VERILATOR) $(CODE_VFLAGS) --top-module tb_dbs_range_coder -Mdir $(CODE_BUILD)/range_coder \
+	$(VERILATOR) $(CODE_VFLAGS) $(UNIT_CXX_NOOPT) --top-module tb_dbs_range_coder -Mdir $(CODE_BUILD)/range_coder \
 	  $(CODE_RTL) dv/unit/code/tb_dbs_range_coder.sv $(abspath $(CODE_OBJ)) >$(CODE_BUILD)/range_coder.build.log 2>&1 \
 	  || (tail -40 $(CODE_BUILD)/range_coder.build.log; exit 1)
 
 $(CODE_BUILD)/code_lane/Vtb_dbs_code_lane: $(CODE_RTL) dv/unit/code/tb_dbs_code_lane.sv $(CODE_OBJ) \
                                              $(COVERAGE_FLAG)
-	$(VERILATOR) $(CODE_VFLAGS) --top-module tb_dbs_code_lane -Mdir $(CODE_BUILD)/code_lane \
+	$(VERILATOR) $(CODE_VFLAGS) $(UNIT_CXX_OPT) --top-module tb_dbs_code_lane -Mdir $(CODE_BUILD)/code_lane \
 	  $(CODE_RTL) dv/unit/code/tb_dbs_code_lane.sv $(abspath $(CODE_OBJ)) >$(CODE_BUILD)/code_lane.build.log 2>&1 \
 	  || (tail -40 $(CODE_BUILD)/code_lane.build.log; exit 1)
 

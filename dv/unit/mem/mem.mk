@@ -21,7 +21,7 @@ MEM_RTL   := rtl/pkg/dbs_pkg.sv \
 test-mem:
 	mkdir -p $(MEM_BUILD) $(COVERAGE_DAT)
 	@rm -f $(COVERAGE_DAT)/mem.dat
-	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal rtl/lint.vlt $(COVERAGE_VFLAGS) $(UNIT_CXX_OPT) \
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal rtl/lint.vlt $(COVERAGE_VFLAGS) $(UNIT_CXX_NOOPT) \
 	  -x-assign unique -x-initial unique --timescale 1ns/1ps -j $(VERILATOR_JOBS) \
 	  --top-module tb_mem -Mdir $(MEM_BUILD)/obj -o Vtb_mem \
 	  $(MEM_RTL) dv/unit/mem/tb_mem.sv > $(MEM_BUILD)/build.log 2>&1 \
