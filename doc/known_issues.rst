@@ -81,7 +81,8 @@ is fixed leaves the table.
        is defined at 1 MiB and is checked only by make test-top-perf and make
        test-sort-perf.
    * - K12
-     - The whole of .ci/run used 84.9 of its 90 CPU-minutes.
+     - The whole of .ci/run used 84.9 of its 90 CPU-minutes, measured before
+       the build changes below.
      - Measured by .ci/run on a clean clone with eight cores, on a machine
        shared with a layout run and a synthesis run: 15.9 minutes in all,
        with lint, test and elab in 9.7 minutes. Test took 52.5 CPU-minutes,
@@ -89,6 +90,19 @@ is fixed leaves the table.
        timing_spread, two_inst and random_jobs, at 160 to 220 CPU-seconds
        each. CPU time on a loaded machine runs above that of an idle one, so
        the margin on the CI machine is not known.
+
+       Four build changes were measured since then, each before and after
+       on clean build folders with nice -n 15 and JOBS=2, on the machine
+       shared with a layout run. The unit benches (make test COVERAGE=1
+       TESTS="test-code test-sched test-mem test-common test-model") went
+       from 688 to 590 CPU-seconds with the lock in the object cache, and to
+       457 with the scheduler, memory master and range coder models at -O0.
+       make test-sort COVERAGE=1 went from 885 to 477 CPU-seconds with its
+       model at -O1 in place of -Os. make mutants MUTANT_UNITS=queue
+       MUTANT_JOBS=2 went from 578 to 332 CPU-seconds with the top-level model
+       of its rows at -O0. That is about 15 CPU-minutes less at two jobs.
+       The whole run, its other targets and the other mutant units were not
+       measured again.
    * - K15
      - A start of dbs_read_requester with i_empty low would send its request
        even for a length of zero, which the memory master answers with no
