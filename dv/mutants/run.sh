@@ -8,14 +8,16 @@
 # Each row of dv/mutants/mutants.tsv is a deliberate test bug. It is applied to
 # a copy of the tracked tree under build/mutants, never to the product, and the
 # row's test command runs in that copy. A row whose disposition is "equivalent"
-# gets an eqy proof against the product instead of a test.
+# gets an eqy proof against the product instead of a test, and a row whose
+# disposition is "miter" gets the SymbiYosys proof dv/mutants/<module>_miter.sby
+# of its mutated module against the product's.
 #
 # Row results:
 #   killed       the test failed on a check, an assertion or the cycle watchdog
 #   survived     the test passed
 #   waived       the test passed and the row carries a written waiver
-#   proved       eqy proved the mutant equivalent to the product
-#   unproved     eqy ended without a proof
+#   proved       eqy or the miter proved the mutant equivalent to the product
+#   unproved     eqy or the miter ended without a proof
 #   timeout      the wall-clock limit ended the test, which is no kill
 #   build-error  the copy did not build
 #   no-result    the test ended without a failure or a result line
@@ -45,6 +47,10 @@ for tool in git python3 make verilator timeout; do
 done
 if grep -qP '\tequivalent$' "$table" && ! command -v eqy >/dev/null; then
   echo "mutants: the table has equivalence rows and eqy is missing" >&2
+  exit 1
+fi
+if grep -qP '\tmiter$' "$table" && ! command -v sby >/dev/null; then
+  echo "mutants: the table has miter rows and sby is missing" >&2
   exit 1
 fi
 
@@ -95,6 +101,45 @@ use sat
 depth 5
 EOF
   (cd "$copy" && timeout "$limit" eqy -f -j "$build_jobs" mutant.eqy)
+}
+
+# -----------------------------------------------------------------------------
+# Miter proof of one mutated file
+# -----------------------------------------------------------------------------
+# The product's file and the mutated one, renamed to <module>_mutant, go to
+# build/miter of the copy, where the harness reads both. Every task of the
+# harness must end in PASS.
+miter() {
+  local copy=$1 file=$2
+  local top harness tasks task status fail=0
+  top=$(basename "$file" .sv)
+  harness=dv/mutants/${top}_miter.sby
+  if [ ! -f "$copy/$harness" ]; then
+    echo "mutants: no miter harness $harness"
+    return 1
+  fi
+
+  mkdir -p "$copy/build/miter"
+  cp "$product/$file" "$copy/build/miter/$top.sv"
+  sed -E "s/^module $top\$/module ${top}_mutant/" "$copy/$file" >"$copy/build/miter/${top}_mutant.sv"
+  if [ "$(grep -cE "^module ${top}_mutant\$" "$copy/build/miter/${top}_mutant.sv")" -ne 1 ]; then
+    echo "mutants: $file has no line that opens module $top"
+    return 1
+  fi
+
+  (cd "$copy" && timeout "$limit" sby -f -j "$build_jobs" --prefix build/miter/proof "$harness") ||
+    fail=1
+  tasks=$(awk '/^\[tasks\]/ {t = 1; next} /^\[/ {t = 0} t && NF {print $1}' "$copy/$harness")
+  for task in ${tasks:-.}; do
+    if [ "$task" = . ]; then
+      status=$(cut -d ' ' -f 1 "$copy/build/miter/proof/status" 2>/dev/null)
+    else
+      status=$(cut -d ' ' -f 1 "$copy/build/miter/proof_$task/status" 2>/dev/null)
+    fi
+    echo "miter: task $task ${status:-without status}"
+    [ "$status" = PASS ] || fail=1
+  done
+  return "$fail"
 }
 
 # -----------------------------------------------------------------------------
@@ -187,7 +232,7 @@ run_one() {
   if [ "${used:-0}" -eq 0 ]; then
     echo "no line of $file holds: $old" >"$log"
     result=line-gone
-  elif [ "$disposition" != equivalent ] &&
+  elif [ "$disposition" != equivalent ] && [ "$disposition" != miter ] &&
     ! grep -q $'\tbase-passed\t' "$root/base-$(base_key "$test").result" 2>/dev/null; then
     echo "the test command failed on the unmutated copy: $test" >"$log"
     result=no-baseline
@@ -198,6 +243,9 @@ run_one() {
     else
       result=unproved
     fi
+  elif [ "$disposition" = miter ]; then
+    result=unproved
+    { TIMEFORMAT='%U %S'; time miter "$copy" "$file" >"$log" 2>&1; } 2>"$copy.time" && result=proved
   else
     status=$(run_test "$copy" "$test" "$log")
     result=$(classify "$log" "$status")
@@ -239,14 +287,15 @@ while IFS=$'\t' read -r id unit file line kind operator old new test disposition
   selected=$((selected + 1))
   case "$disposition" in
     waived:*) waivers=$((waivers + 1)) ;;
-    - | equivalent) ;;
+    - | equivalent | miter) ;;
     *)
       echo "mutants: $id has an unknown disposition: $disposition" >&2
       exit 1
       ;;
   esac
   rows_selected+="$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test"$'\t'"$disposition"$'\n'
-  if [ "$disposition" != equivalent ] && [ -z "${commands[$test]:-}" ]; then
+  if [ "$disposition" != equivalent ] && [ "$disposition" != miter ] &&
+    [ -z "${commands[$test]:-}" ]; then
     commands[$test]=1
     build=$(sed -E 's/ [A-Z_]+_ARGS=[^ ]*//g' <<<"$test")
     if [ -z "${builds[$build]:-}" ]; then
