@@ -127,8 +127,9 @@ test-top-quick:
 # -----------------------------------------------------------------------------
 # The table dv/mutants/mutants.tsv lists deliberate test bugs. Each is applied to
 # a copy of the tree under build/mutants and run against its own test, or proved
-# equivalent with eqy. MUTANT_JOBS rows run at once (default JOBS), each with a
-# wall-clock limit of MUTANT_TIMEOUT seconds (default 1200).
+# equivalent with eqy or with a SymbiYosys miter. MUTANT_JOBS rows run at once
+# (default JOBS), each with a wall-clock limit of MUTANT_TIMEOUT seconds
+# (default 1200).
 MUTANT_UNITS ?= common mem sort code sched queue
 MUTANT_JOBS  ?= $(JOBS)
 

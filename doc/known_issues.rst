@@ -20,14 +20,30 @@ is fixed leaves the table.
      - Item
      - Reason or state
    * - K3
-     - Three of the 32 mutants of the table are equivalent and one is waived
-       (make mutants).
-     - eqy proves M29, M32 and M33 equivalent. M16 changes the reset value of
-       first_r in dbs_mem_read_stream, which is read only after an accepted
-       request has set it. eqy cannot prove this because its partitions lose
-       the invariant on busy_r, so the row is waived with that reason. M02,
-       M21 and M24 left the table when their lines were removed, and M31 to
-       M33 were drawn in their place.
+     - Of the 32 mutants of the table, M29, M32 and M33 are equivalent and
+       proved so with eqy, M16 is proved equivalent by a miter and M10 is
+       waived (make mutants).
+     - M16 changes the reset value of first_r in dbs_mem_read_stream, which eqy
+       cannot prove because its partitions lose the invariant on busy_r. The
+       SymbiYosys miter dv/mutants/dbs_mem_read_stream_miter.sby resets the
+       product's and the mutated stream together, drives both with the same
+       inputs and proves every output equal by k-induction at depth 2,
+       unbounded, for the slot counts 5, 2 and 1 of dbs_mem_read. In make
+       mutants it took 18 s of wall time and 11 CPU-seconds. The miter assumes
+       that a fetch is granted only to a stream that asks, which
+       a_grant_requested of dbs_rr_arb proves. Bounded to 12 cycles and without
+       its invariant assertions, the same harness reports a different o_data
+       for a mutant that sets first_r on a fetch grant and for one that clears
+       it on an accept, so its assumptions are not vacuous, and for M16 once
+       the grant rule is left out. M10 keeps stopped_r of dbs_sched_code low
+       after a stop in the lane command issue cycle. It survives every test of
+       make test-sched, because CODE_CYCLES is written only for a kept block.
+       Such a stop needs a stopped job, whose status holds while its block is
+       in a slot, and dbs_block_sched reads o_stopped only together with that
+       status, so the flag changes no port of the scheduler. This was found by
+       reasoning and is not proved, and the row is waived with that reason.
+       M02, M21 and M24 left the table when their lines were removed, and M31
+       to M33 were drawn in their place.
    * - K4
      - make pnr has laid out dbs_csr, dbs_sort_histogram, dbs_key_former and
        dbs_job_queue, which meet every check. dbs_sort_ctrl misses hold at the
@@ -88,7 +104,11 @@ is fixed leaves the table.
        mutants 26.0 and formal 6.0. The longest top-level tests are
        timing_spread, two_inst and random_jobs, at 160 to 220 CPU-seconds
        each. CPU time on a loaded machine runs above that of an idle one, so
-       the margin on the CI machine is not known.
+       the margin on the CI machine is not known. Run alone with two rows at
+       once, beside a layout run, make mutants took 39.0 CPU-minutes before
+       M16 was proved by its miter and the rows with a short test were built
+       at -O0, and 29.0 CPU-minutes after. The whole of .ci/run has not been
+       measured since.
    * - K15
      - A start of dbs_read_requester with i_empty low would send its request
        even for a length of zero, which the memory master answers with no
