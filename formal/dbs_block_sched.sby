@@ -26,7 +26,7 @@ reach: depth 30
 smtbmc bitwuzla
 
 [script]
-read_slang --top dbs_block_sched_formal -D FORMAL dbs_pkg.sv dbs_ram_1r1w.sv dbs_fifo.sv dbs_sched_layout.sv dbs_sched_code.sv dbs_block_sched.sv dbs_block_sched_formal.sv
+read_slang --top dbs_block_sched_formal --allow-hierarchical-const -D FORMAL dbs_pkg.sv dbs_ram_1r1w.sv dbs_fifo.sv dbs_sched_layout.sv dbs_sched_code.sv dbs_block_sched.sv dbs_block_sched_formal.sv
 prep -top dbs_block_sched_formal
 flatten
 opt -fast

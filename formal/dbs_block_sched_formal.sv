@@ -414,24 +414,22 @@ module dbs_block_sched_formal
     // Induction helpers of the progress proof
     // -------------------------------------------------------------------------
 
-    // Scheduler state encodings, kept equal to its enums by hand. The frontend
-    // fails on an enum name read through u_dut, and reads one into a constant
-    // only with --allow-hierarchical-const, which the read command does not pass.
-    localparam logic [2:0] SLOT_FREE = 3'd0;
-    localparam logic [2:0] SLOT_SORTING = 3'd1;
-    localparam logic [2:0] SLOT_SORTED = 3'd2;
-    localparam logic [2:0] SLOT_CODING = 3'd3;
-    localparam logic [2:0] SLOT_CODED = 3'd4;
-    localparam logic [2:0] SLOT_WRITING = 3'd5;
-    localparam logic [2:0] CD_WAIT = 3'd0;
-    localparam logic [2:0] CD_RUN = 3'd2;
-    localparam logic [2:0] CD_DONE = 3'd5;
-    localparam logic [2:0] CS_IDLE = 3'd0;
-    localparam logic [2:0] CS_RUN = 3'd3;
-    localparam logic [2:0] CS_DONE = 3'd4;
-    localparam logic [1:0] WS_JOB = 2'd0;
-    localparam logic [1:0] WS_END = 2'd2;
-    localparam logic [1:0] WS_DRAIN = 2'd3;
+    // Scheduler state encodings, read from the RTL
+    localparam logic [2:0] SLOT_FREE    = u_dut.SLOT_FREE;
+    localparam logic [2:0] SLOT_SORTING = u_dut.SLOT_SORTING;
+    localparam logic [2:0] SLOT_SORTED  = u_dut.SLOT_SORTED;
+    localparam logic [2:0] SLOT_CODING  = u_dut.SLOT_CODING;
+    localparam logic [2:0] SLOT_CODED   = u_dut.SLOT_CODED;
+    localparam logic [2:0] SLOT_WRITING = u_dut.SLOT_WRITING;
+    localparam logic [2:0] CD_WAIT      = u_dut.CD_WAIT;
+    localparam logic [2:0] CD_RUN       = u_dut.CD_RUN;
+    localparam logic [2:0] CD_DONE      = u_dut.CD_DONE;
+    localparam logic [2:0] CS_IDLE      = u_dut.u_code.CS_IDLE;
+    localparam logic [2:0] CS_RUN       = u_dut.u_code.CS_RUN;
+    localparam logic [2:0] CS_DONE      = u_dut.u_code.CS_DONE;
+    localparam logic [1:0] WS_JOB       = u_dut.WS_JOB;
+    localparam logic [1:0] WS_END       = u_dut.WS_END;
+    localparam logic [1:0] WS_DRAIN     = u_dut.WS_DRAIN;
 
     // Blocks issued to the sort engine, coded or dropped, and taken by the
     // writer sequencer, and jobs passed by the feeder and by the sequencer

@@ -35,7 +35,7 @@ progress_reach: depth 30
 smtbmc bitwuzla
 
 [script]
-read_slang --top dbs_block_sched_formal -D FORMAL -G RESPONSE=1 -G WAIT=2 -G BOUND=20 dbs_pkg.sv dbs_ram_1r1w.sv dbs_fifo.sv dbs_sched_layout.sv dbs_sched_code.sv dbs_block_sched.sv dbs_block_sched_formal.sv
+read_slang --top dbs_block_sched_formal --allow-hierarchical-const -D FORMAL -G RESPONSE=1 -G WAIT=2 -G BOUND=20 dbs_pkg.sv dbs_ram_1r1w.sv dbs_fifo.sv dbs_sched_layout.sv dbs_sched_code.sv dbs_block_sched.sv dbs_block_sched_formal.sv
 prep -top dbs_block_sched_formal
 flatten
 opt -fast
