@@ -1378,12 +1378,14 @@ module tb_top;
   `include "tb_closure_tests.svh"
   `include "tb_perf_tests.svh"
   `include "tb_load_tests.svh"
+  `include "tb_status_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
     longint unsigned limit;
+    bit              known;
 
     errors      = 0;
     first_error = "";
@@ -1416,8 +1418,9 @@ module tb_top;
     if ($test$plusargs("axi_log")) u_mem.set_log(1'b1);
 
     reset_all(16);
-    if (!known_test(test_name) && !known_closure_test(test_name) && !known_perf_test(test_name) &&
-        !known_load_test(test_name)) begin
+    known = known_test(test_name) || known_closure_test(test_name) || known_perf_test(test_name) ||
+        known_load_test(test_name) || known_status_test(test_name);
+    if (!known) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
     end
