@@ -21,12 +21,13 @@ logic [31:0] sort_trace[$];
 logic [31:0] code_trace[$];
 
 // Both registers are read about every 80 cycles while a job runs. A value
-// is kept when it differs from the one read before it.
+// is kept when it differs from the one read before it. The process sleeps
+// on trace_on otherwise, so the other tests do not wake it every cycle.
 initial begin
   logic [31:0] data;
   forever begin
+    wait (trace_on);
     @(posedge clk);
-    if (!trace_on) continue;
     reg_read(0, REG_SORT_CYCLES, data);
     if (sort_trace.size() == 0 || sort_trace[$] != data) sort_trace.push_back(data);
     reg_read(0, REG_CODE_CYCLES, data);
@@ -104,11 +105,12 @@ task automatic expect_cycles(input job_t job, input string what, input int block
 
   read_cycle_regs(current);
   where = $sformatf(
-      "%s: %s, block %0d, status %s",
+      "%s: %s, capacity %0d, block %0d, status %s",
       what,
       job_text(
           job
       ),
+      job.capacity,
       block,
       status_name(
           last_completion[0].status
@@ -173,7 +175,7 @@ task automatic expect_cycles(input job_t job, input string what, input int block
             ));
   endcase
   check(changes <= code_changes, $sformatf(
-        "%s: CODE_CYCLES changed %0d times during the job, at most %0d blocks were coded (read: %s)",
+        "%s: CODE_CYCLES took %0d new values during the job, at most %0d expected (read: %s)",
         where,
         changes,
         code_changes,
@@ -666,7 +668,7 @@ task automatic test_cycles_overflow();
   clear_irq(0);
 
   note(
-      "a lane 1 to 3 overflow of its area in scratch is not provoked: a quarter holds at most Bmax/4 symbols and its area is R(Bmax/2) bytes");
+      "a lane 1 to 3 overflow of its area in scratch is not provoked: a quarter holds at most Bmax/4 symbols and its area is R(Bmax/2) bytes, so it would need more than 16 coded bits per symbol");
 endtask
 
 // -----------------------------------------------------------------------------
