@@ -667,8 +667,13 @@ task automatic test_cycles_overflow();
                 ), allowed, CODE_WRITTEN, 1);
   clear_irq(0);
 
-  note(
-      "a lane 1 to 3 overflow of its area in scratch is not provoked: a quarter holds at most Bmax/4 symbols and its area is R(Bmax/2) bytes, so it would need more than 16 coded bits per symbol");
+  // A lane 1 to 3 overflow of its area in scratch cannot be provoked. A symbol
+  // takes at most 15 decisions, and under the update of specification
+  // section 4.2 a context costs at most 1.023 bits per decision over any
+  // sequence from p = 2048 (the maximum mean cycle over its 4,035 reachable
+  // values). A quarter of c symbols therefore codes to at most 1.92c + 6
+  // bytes, below R(Bmax/2), which is at least 2c and at least 4,096.
+  note("lane 1 to 3 overflow in scratch not run, no input can reach it");
 endtask
 
 // -----------------------------------------------------------------------------
