@@ -214,7 +214,7 @@ task automatic test_cycles_ok();
   cycle_regs_t previous;
   cycle_regs_t current;
   cycle_regs_t first_run;
-  logic [31:0] none[$];
+  logic [31:0] values[$];
   logic [31:0] blocks[$];
   logic [1:0] resp;
   bit reached;
@@ -247,9 +247,9 @@ task automatic test_cycles_ok();
     trace_start();
     run_checked(job);
     trace_stop();
-    none.delete();
-    none.push_back(transform_cycles(sizes[i], orders[i]));
-    expect_cycles(job, "completed job", 0, previous, transform_cycles(sizes[i], orders[i]), none,
+    values.delete();
+    values.push_back(transform_cycles(sizes[i], orders[i]));
+    expect_cycles(job, "completed job", 0, previous, transform_cycles(sizes[i], orders[i]), values,
                   CODE_WRITTEN, 1);
     read_cycle_regs(previous);
     note($sformatf(
