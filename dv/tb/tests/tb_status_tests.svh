@@ -11,10 +11,12 @@ typedef struct {
   logic [31:0] code;
 } cycle_regs_t;
 
-// CODE_CYCLES after a job: the old value, a new one, or the first new one
+// CODE_CYCLES after a job: the old value, a new one, the first new one, or
+// either the old or a new value
 localparam int CODE_KEPT = 0;
 localparam int CODE_WRITTEN = 1;
 localparam int CODE_FIRST = 2;
+localparam int CODE_EITHER = 3;
 
 bit trace_on = 1'b0;
 logic [31:0] sort_trace[$];
@@ -144,6 +146,16 @@ task automatic expect_cycles(input job_t job, input string what, input int block
               code_trace
           )
           ));
+    CODE_EITHER:
+    check(current.code == previous.code || current.code != 0, $sformatf(
+          "%s: CODE_CYCLES %0d, expected %0d or a new non-zero value (read during the job: %s)",
+          where,
+          current.code,
+          previous.code,
+          trace_text(
+              code_trace
+          )
+          ));
     CODE_WRITTEN:
     check(current.code != 0 && current.code != previous.code, $sformatf(
           "%s: CODE_CYCLES %0d, expected a new non-zero value after %0d (read during the job: %s)",
@@ -205,6 +217,105 @@ function automatic void end_case();
   u_mem.clear_errors(0);
   trace_stop();
 endfunction
+
+// -----------------------------------------------------------------------------
+// Write bursts of instance 0
+// -----------------------------------------------------------------------------
+localparam int UNIT_SORT = 0;
+localparam int UNIT_CODE = 1;
+
+bit              burst_watch = 1'b0;
+longint unsigned burst_count;
+longint unsigned burst_open     [16][$];
+longint unsigned last_response  [ 2];
+longint unsigned error_burst;
+int              error_id;
+
+function automatic string unit_name(input int unit);
+  if (unit == UNIT_SORT) return "sort";
+  return "coding lanes";
+endfunction
+
+// Bursts are numbered in the order of their address handshake, as
+// u_mem.set_error_nth counts them
+function automatic void watch_start();
+  burst_count = 0;
+  foreach (burst_open[i]) burst_open[i].delete();
+  last_response = '{0, 0};
+  error_burst   = 0;
+  error_id      = -1;
+  burst_watch   = 1'b1;
+endfunction
+
+/* verilator lint_off BLKSEQ */
+always @(posedge clk) begin
+  int              id;
+  longint unsigned number;
+  if (burst_watch && rst_n[0]) begin
+    if (m_awvalid[0] && m_awready[0]) begin
+      burst_count++;
+      burst_open[int'(m_awid[0])].push_back(burst_count);
+    end
+    if (m_bvalid[0] && m_bready[0]) begin
+      id     = int'(m_bid[0]);
+      number = (burst_open[id].size() != 0) ? burst_open[id].pop_front() : 0;
+      if (id <= 3) last_response[UNIT_SORT] = number;
+      else if (id <= 7) last_response[UNIT_CODE] = number;
+      if (m_bresp[0] != RESP_OKAY && error_burst == 0) begin
+        error_burst = number;
+        error_id    = id;
+      end
+    end
+  end
+end
+/* verilator lint_on BLKSEQ */
+
+// A one-block job run without errors, which gives the number of the burst
+// whose write response is the last of the unit (sort or coding lanes)
+task automatic find_last_response(input job_t job, input int unit, output longint unsigned number
+                                  );
+  watch_start();
+  run_checked(job);
+  burst_watch = 1'b0;
+  number = last_response[unit];
+  check(number != 0, $sformatf("%s: no write response of the %s seen", job_text(job), unit_name(
+                               unit)));
+endtask
+
+// The same input at a new source and destination of the same alignment
+function automatic job_t same_input(input job_t job);
+  job_t again = new_job_at(0, job.length, job.order, job.code, job.second_chance, 0, 0);
+  for (int b = 0; b < int'(job.length); b++)
+    u_mem.write_byte(again.src + 64'(b), u_mem.read_byte(job.src + 64'(b)));
+  return again;
+endfunction
+
+// Runs the job with SLVERR on the numbered burst. The clean run and this one
+// start from an idle engine after a completed job, so the engine issues the
+// same bursts in the same order up to the error.
+task automatic run_error_on(inout job_t job, input int unit, input longint unsigned number);
+  job.allowed = 1 << ST_MEM_ERROR;
+  watch_start();
+  u_mem.set_error_nth(0, 1'b1, int'(number), RESP_SLVERR);
+  trace_start();
+  run_job(job);
+  end_case();
+  burst_watch = 1'b0;
+  note($sformatf("%s: SLVERR on burst %0d, the last write response of the %s, taken by ID %0d",
+                 job_text(job), number, unit_name(unit), error_id));
+  if (error_burst != number || last_response[unit] != number)
+    fail($sformatf(
+         "%s: the error was meant for burst %0d, the last write response of the %s, but burst %0d (ID %0d) took it and the last response of the unit was burst %0d, check not run",
+         job_text(
+             job
+         ),
+         number,
+         unit_name(unit),
+         error_burst,
+         error_id,
+         last_response[unit]
+         ));
+endtask
 
 // -----------------------------------------------------------------------------
 // cycles_ok: both registers after completed jobs
@@ -329,10 +440,23 @@ task automatic test_cycles_sort_stop();
   longint unsigned mark;
   longint unsigned code_mark;
   longint unsigned lo;
+  longint unsigned number;
   bit reached;
 
   engine_init(0, 2);
   cycles_reference(previous);
+
+  // SLVERR on the write whose response is the last of the sort. The reference
+  // block between the runs gives SORT_CYCLES a value other than T(n, k).
+  first = filled_job(0, 1024, 2, 0, 1'b0, FILL_RANDOM);
+  find_last_response(first, UNIT_SORT, number);
+  cycles_reference(previous);
+  job = same_input(first);
+  run_error_on(job, UNIT_SORT, number);
+  allowed.delete();
+  expect_cycles(job, "SLVERR on the last write response of the sort", 0, previous, previous.sort,
+                allowed, CODE_KEPT, 0);
+  clear_irq(0);
 
   // Abort in mid-sort
   job = filled_job(0, 4096, 3, 2, 1'b0, FILL_RANDOM);
@@ -415,6 +539,7 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic test_cycles_code_stop();
   job_t job;
+  job_t first;
   cycle_regs_t previous;
   logic [31:0] allowed[$];
   longint unsigned code_mark;
@@ -422,10 +547,24 @@ task automatic test_cycles_code_stop();
   longint unsigned area;
   longint unsigned offset;
   longint unsigned need;
+  longint unsigned number;
   bit reached;
 
   engine_init(0, 2);
   cycles_reference(previous);
+
+  // SLVERR on the write whose response is the last of the coding lanes
+  first = filled_job(0, 1024, 2, 0, 1'b1, FILL_RANDOM);
+  find_last_response(first, UNIT_CODE, number);
+  cycles_reference(previous);
+  job = same_input(first);
+  run_error_on(job, UNIT_CODE, number);
+  allowed.delete();
+  allowed.push_back(transform_cycles(1024, 2));
+  expect_cycles(job, "SLVERR on the last write response of the coding lanes", 0, previous,
+                transform_cycles(1024, 2), allowed, CODE_KEPT, 0);
+  read_cycle_regs(previous);
+  clear_irq(0);
 
   // Abort while coding
   job = filled_job(0, 4096, 2, 2, 1'b0, FILL_RANDOM);
@@ -548,6 +687,7 @@ endtask
 task automatic test_cycles_overflow();
   job_t job;
   cycle_regs_t previous;
+  cycle_regs_t current;
   logic [31:0] allowed[$];
   longint unsigned need;
   longint unsigned offset;
@@ -652,8 +792,9 @@ task automatic test_cycles_overflow();
   read_cycle_regs(previous);
   clear_irq(0);
 
-  // The block fits and the end marker does not. The coding has ended with
-  // every substream in its space, so CODE_CYCLES is written.
+  // The block fits and the end marker does not. The stop counts for the
+  // coding only within the four cycles of the block check, which the ports do
+  // not show, so either value of CODE_CYCLES is taken.
   job = filled_job(0, 2000, 1, 2, 1'b1, FILL_RANDOM);
   need = model_length(job);
   job.capacity = 32'(need - 1);
@@ -664,7 +805,13 @@ task automatic test_cycles_overflow();
   allowed.delete();
   allowed.push_back(transform_cycles(2000, 1));
   expect_cycles(job, "end marker one byte past the capacity", 0, previous, transform_cycles(2000, 1
-                ), allowed, CODE_WRITTEN, 1);
+                ), allowed, CODE_EITHER, 1);
+  read_cycle_regs(current);
+  if (current.code == previous.code)
+    note($sformatf("end marker one byte past the capacity: CODE_CYCLES kept at %0d", current.code));
+  else
+    note($sformatf("end marker one byte past the capacity: CODE_CYCLES written, %0d after %0d",
+                   current.code, previous.code));
   clear_irq(0);
 
   // A lane 1 to 3 overflow of its area in scratch cannot be provoked. A symbol
