@@ -88,7 +88,11 @@ is fixed leaves the table.
        mutants 26.0 and formal 6.0. The longest top-level tests are
        timing_spread, two_inst and random_jobs, at 160 to 220 CPU-seconds
        each. CPU time on a loaded machine runs above that of an idle one, so
-       the margin on the CI machine is not known.
+       the margin on the CI machine is not known. The top-level tests
+       cycles_ok, cycles_sort_stop, cycles_code_stop, cycles_overflow and
+       reg_rules came later and took 101 and 142 CPU-seconds together in two
+       runs of make test-top COVERAGE=1 on the shared machine, which that
+       figure does not hold.
    * - K15
      - A start of dbs_read_requester with i_empty low would send its request
        even for a length of zero, which the memory master answers with no
@@ -187,4 +191,17 @@ is fixed leaves the table.
        priority, so no cycle is spare. One more register on the error path
        would let SORT_CYCLES take the cycles of a sort whose data had an
        error. The coding has four cycles to spare. This was found by reading
-       the RTL and has not been simulated.
+       the RTL. Tests cycles_sort_stop and cycles_code_stop (make test-top)
+       answer the last write response of the sort and of the coding lanes of
+       a 1,024-byte block at order 2 with SLVERR, and both pass at seeds 1 to
+       3. They show the rule at the present timing, not the margin.
+   * - K30
+     - After a job whose last block fits its space and whose end marker does
+       not, test cycles_overflow takes CODE_CYCLES either unchanged or
+       written. At seed 1 (2,000 random bytes at order 1, capacity one byte
+       below the stream) it was written.
+     - Such a stop counts for the coding only within the four cycles of the
+       block check, and the ports show no event of that check. A probe at
+       seed 1 saw no stream writer burst past the block header before the
+       stop, so no write at the ports places the stop after the check
+       either.
