@@ -58,10 +58,6 @@ MUTANT_VERILATOR=$(command -v verilator)
 export MUTANT_VERILATOR
 export MUTANT_BUILD_JOBS=$build_jobs
 export MUTANT_CXX_OPT=${MUTANT_CXX_OPT:--O1}
-# The top-level rows run only the smoke test, so their model is built at -O0,
-# which cuts their CPU by about a third. The unit rows keep -O1, because a
-# row that runs into a cycle watchdog takes several times the CPU at -O0.
-top_opt=${MUTANT_TOP_CXX_OPT:--O0}
 export MUTANT_OBJCACHE="$PWD/dv/scripts/objcache.sh"
 export OBJCACHE_DIR="$PWD/$root/objcache"
 export OBJCACHE_MATCH='*'
@@ -182,14 +178,11 @@ copy_tree() {
 # to the time file.
 run_test() {
   local copy=$1 test=$2 log=$3
-  local opt=$MUTANT_CXX_OPT
-  [[ "$test" != test-top* ]] || opt=$top_opt
   # shellcheck disable=SC2086
   {
     TIMEFORMAT='%U %S'
     time {
-      MUTANT_CXX_OPT=$opt MUTANT_COPY_ROOT="$product/$copy" timeout "$limit" \
-        make -C "$copy" $test >"$log" 2>&1
+      MUTANT_COPY_ROOT="$product/$copy" timeout "$limit" make -C "$copy" $test >"$log" 2>&1
       echo $? >"$copy.status"
     }
   } 2>"$copy.time"
