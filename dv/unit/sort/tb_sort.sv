@@ -565,6 +565,9 @@ module tb_sort;
       run_block($sformatf("periodic 64KiB k=%0d", k), KIND_PERIODIC, 65536, k, 14 + k, 17, 1'b0,
                 cycles);
     end
+
+    // Each lane writes every line of L as one-byte bursts
+    run_block("ramp 1KiB k=1", KIND_RAMP, 1024, 1, 15, 0, 1'b1, cycles);
   endtask
 
   task automatic group_shapes();
