@@ -40,8 +40,8 @@ The findings of the architecture review are listed in the following table.
        write response of lanes 1 to 3, and a slot is freed only after its copy
        has returned.
      - test-top many_small_after_large and slot_reuse (a large block, then
-       small jobs, read and write response latency 2,000 cycles), test-sched
-       slot tests
+       small jobs, read latency 2,000 cycles, write latency 2,500 and 2,000
+       cycles), test-sched (the slot of every sort, coding and copy command)
      - Run, passes
    * - R2
      - The CRC and primary index of block j are overwritten by block j+1's
@@ -59,8 +59,10 @@ The findings of the architecture review are listed in the following table.
      - Critical
      - A 256-cycle clear sweep after reset and after any stopped block, before
        a block is accepted. RAM models start with random contents.
-     - test-sort stop cases (six stop points, each followed by a clean block),
-       test-top abort and slverr, random RAM and flop start in every simulation
+     - test-sort group 9 (six stop points, each followed by a clean block)
+       and the clear sweep timed after reset in every group, test-top abort
+       and slverr, random RAM and flop start in test-sort and every top-level
+       test
      - Run, passes
    * - R4
      - A reset of one instance in mid-traffic leaves a write burst half sent on
@@ -87,8 +89,8 @@ The findings of the architecture review are listed in the following table.
        key former's pass grows by about 47%.
      - Major
      - A flush FIFO of 256 lines per lane absorbs the burst at orders up to 4.
-     - test-sort timing spread with the ramp pattern, test-sort-perf ramp at
-       1 MiB
+     - test-sort group 10 (ramp at 64 KiB, exactly T(n, k) at orders 1 and
+       4), test-sort-perf ramp at 1 MiB and order 4 (outside CI)
      - Run, passes
    * - R7
      - The partial lines flushed at the end of a pass depend on the data, so the
@@ -97,8 +99,9 @@ The findings of the architecture review are listed in the following table.
      - Every phase is padded to a count that is a function of n and k
        (specification section 2.7).
      - test-top timing_spread at 1 KiB and 64 KiB for orders 1, 4 and 8 on
-       random, constant, ramp and periodic data, test-sort at 64 KiB with text
-       data too, test-top-perf transform_time
+       random, constant, ramp and periodic data, test-sort group 10 at 64 KiB
+       with text data too, test-top transform_time at 16 KiB, test-top-perf
+       transform_time at 1 MiB (outside CI)
      - Run, passes (spread 0.000%, every block took T(n, k))
    * - R8
      - Text needs more than 2.2 decisions per byte. Two coding lanes give about
@@ -106,8 +109,9 @@ The findings of the architecture review are listed in the following table.
      - Major
      - Four coding lanes on the quarters of L, two read slots each, and the
        substream count in the block header.
-     - test-top-perf coder_rate on text at order 4 (test-top runs it at
-       16 KiB), decisions per byte from make ratio
+     - test-top-perf coder_rate on text at order 4 and 1 MiB (outside CI,
+       test-top runs it at 16 KiB), decisions per byte from make ratio
+       (outside CI)
      - Run, passes (1.012 bytes per cycle at 1 MiB)
    * - R9
      - The scratch formula ignored the 4 KiB rounding of each array, so small
@@ -124,10 +128,11 @@ The findings of the architecture review are listed in the following table.
      - Minor
      - The record phase reads the pre-read window [Q(q), Q(q+1)+k) cyclically,
        replayed when n < k.
-     - test-sort (group 12, short blocks against their exact transform
-       time), test-top short_k1 to short_k8 (blocks of 1 to 40 bytes at the
-       lane window edges at every order, every length with +short_all) and
-       short_blocks (blocks shorter than the order at orders 2, 3, 5 and 8)
+     - test-sort groups 0 to 6 (blocks of 1 to 40 bytes at every order) and
+       group 12 (short blocks against their exact transform time), test-top
+       short_k1 to short_k8 (blocks of 1 to 40 bytes at the lane window edges
+       at every order, every length with +short_all) and short_blocks (blocks
+       shorter than the order at orders 2, 3, 5 and 8)
      - Run, passes
 
 3. Second Reading
@@ -198,8 +203,9 @@ only. The finding is listed in the following table.
      - Minor
      - The bound counts bursts. Every burst holds at least one of the lane's
        records, so a lane issues at most c bursts, and the tail is unchanged.
-     - test-sort and test-top timing_spread with the ramp and short-period
-       patterns at 1 KiB, test-sort group 12
+     - test-top timing_spread (ramp and periodic data at 1 KiB and orders 1, 4
+       and 8), test-sort group 7 (the ramp at n = 1,024 and k = 1 against its
+       exact transform time, periodic data at 1 KiB) and group 12
      - Run, passes
 
 The reviewer could not show a fault in the bound under the memory of the
