@@ -79,7 +79,7 @@ make formal
 make mutants
 ```
 
-Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, GNU make 4.4,
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, GNU make 4.4,
 Python 3 and a C compiler are needed. `.ci/run` checks them and installs the
 Debian packages that are missing.
 
@@ -124,7 +124,7 @@ requirements' figure.
 |---|---|---|---|
 | Transform time, 1 MiB block, order 4, memory of 200-cycle latency | at most 1.5 cycles per byte | 1,151,745 cycles, 1.098 cycles per byte, equal to T(n, k) of the specification | `make test-sort-perf` |
 | Transform time at the top level, 1 MiB block, order 4 | at most 1.5 cycles per byte | 1,151,745 cycles, 1.098 cycles per byte, equal to T(n, k) | `make test-top-perf` (transform_time) |
-| Transform time spread across random, constant, ramp, periodic and text data, 1 KiB and 64 KiB at orders 1, 4 and 8 | at most 2% | 0.000% (every block took exactly T(n, k)) | `make test-sort`, `make test-top` (timing_spread) |
+| Transform time spread across random, constant, ramp, periodic and text data, 1 KiB and 64 KiB at orders 1, 4 and 8 | at most 2% | 0.000% (every block took exactly T(n, k)) | `make test-sort` (group 10, 64 KiB with text), `make test-top` (timing_spread, 1 KiB and 64 KiB without text) |
 | Transform time spread at the top level, 64 KiB, order 4 | at most 2% | 0.000% | `make test-top-perf` (transform_time) |
 | Coder throughput on the generated text at order 4, top level, 1 MiB | at least 0.5 bytes per cycle | 1.012 bytes per cycle (1,036,165 cycles) | `make test-top-perf` (coder_rate) |
 | Compressed size at order 6, 4 MiB blocks, generated text and log set (8 MiB each), model | at most 110% of bz2 level 9 | 94.45% | `make ratio` |
@@ -145,11 +145,17 @@ requirements' figure.
 The compressed size is checked at the top level as well as on the model. Every
 RTL stream of every top-level test is compared byte for byte with the model's
 stream for the same input and options, and decoded back to its input by the
-model's decoder. The top-level runs of 1 MiB and more, with the 16 MiB block
-of text at order 2, were made on the RTL of this revision before the coding
-lane's change for a stop after an overflow, which those runs do not reach, and
-gave the same cycle counts as on earlier revisions. They took 10 to 64 CPU-minutes per make
-target, and make test-max-block uses about 1.6 GB per test.
+model's decoder. make test-sort-perf and make test-top-perf were run on this
+revision. The other top-level runs of 1 MiB and more (make test-throughput,
+test-ratio-top, test-max-block and test-top-load) were made before two later
+changes, the coding lane's result for a stop after an overflow and the
+scheduler's rule that writes CODE_CYCLES only for a block that is kept, and
+gave the same cycle counts as on earlier revisions. Those runs have no stop,
+overflow or error, so every block is kept, and the short forms of the
+throughput and load tests in make test-top (throughput, throughput_two and
+sort_load) give the figures of the table on this revision. The long runs
+took 10 to 64 CPU-minutes per make target, and make test-max-block uses about
+1.6 GB per test.
 
 The transform time T(n, k) per input byte follows from specification section
 2.7. It is given in the following table, with the simulated sizes marked.
