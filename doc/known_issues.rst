@@ -67,19 +67,29 @@ is fixed leaves the table.
      - Test abort_at_issue of make test-sched reads the state register of
        dbs_sched_code to confirm that its abort reached the cycle of the lane
        command issue. The range coder's own testbench reads coder internals to
-       list its statistics resets.
+       list its statistics resets. The sort engine testbench reads three
+       signals of each scatter lane, to count the cycles in which a flush
+       FIFO holds records back and for its time-out report, and the scheduler
+       testbench prints its state registers when a job does not complete in
+       time.
      - The abort is placed from the sort result handshake at the scheduler's
        ports, but a block dropped before its coding starts shows the same
        ports as a block stopped in the issue cycle. The coding lane testbench
        reads only the lane's ports and drives read and write errors at six
-       points of a block.
+       points of a block. Those other reads of the sort engine and
+       scheduler testbenches only feed reports.
    * - K9
-     - make test-sort-perf and make test-top-perf are not run in CI.
+     - make test-sort-perf and make test-top-perf are not run in CI, nor are
+       the other long targets of README.md (make ratio, test-throughput,
+       test-ratio-top, test-max-block, test-top-load and formal-long).
      - They take about 20 and about 13 minutes of one core. CI runs
        transform_time and coder_rate at 16 KiB, which checks SORT_CYCLES
        against T(n, k) and the coder rate, but the 1.5 cycles per byte target
        is defined at 1 MiB and is checked only by make test-top-perf and make
-       test-sort-perf.
+       test-sort-perf. Of the other targets, CI runs the short forms
+       throughput, throughput_two and sort_load, and make formal runs the flush
+       FIFO and scatter lane proofs at reduced size or depth. The scheduler
+       progress proof has no form in CI.
    * - K12
      - The whole of .ci/run used 84.9 of its 90 CPU-minutes.
      - Measured by .ci/run on a clean clone with eight cores, on a machine
