@@ -213,8 +213,9 @@ requirements. Two risks that depend on the RTL were raised and are answered as
 follows. Reads of the wrapped context of a block shorter than its order are
 not late. A run of blocks of 1 to 16,384 bytes at every order, on a copy of
 the design with the tail removed, found the tail covering the remaining work of
-every pass, with a smallest margin of 110 cycles at n = 4. Write traffic of the
-coding lanes and the copy is not counted in the tail and is listed in
+every pass, with a smallest margin of 110 cycles at n = 4. That copy and its
+run are not kept in the tree, so no make target repeats them. Write traffic of
+the coding lanes and the copy is not counted in the tail and is listed in
 doc/known_issues.rst.
 
 5. Findings of the Unit Testbenches
