@@ -262,5 +262,7 @@ the RTL against the users' contracts gave the findings of the following table.
        lane stopped or overflowed, the sum check passes and the job is not
        stopped by the end of the sum check. Assertion
        a_code_cycles_for_fitting_block states the rule.
-     - test-sched (code_cycles, code_cycles_window, sort_cycles)
+     - test-sched (code_cycles, code_cycles_window, sort_cycles), test-top
+       cycles_ok, cycles_code_stop and cycles_overflow, which takes either
+       value after an end marker overflow (doc/known_issues.rst K30)
      - Run, passes
