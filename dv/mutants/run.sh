@@ -10,7 +10,7 @@
 # row's test command runs in that copy. A row whose disposition is "equivalent"
 # gets an eqy proof against the product instead of a test, and a row whose
 # disposition is "miter" gets the SymbiYosys proof dv/mutants/<module>_miter.sby
-# of its mutated module against the product's.
+# of its mutated module, or of a module holding it, against the product's.
 #
 # Row results:
 #   killed       the test failed on a check, an assertion or the cycle watchdog
