@@ -21,8 +21,8 @@ is fixed leaves the table.
      - Reason or state
    * - K3
      - Of the 32 mutants of the table, M29, M32 and M33 are equivalent and
-       proved so with eqy, M16 is proved equivalent by a miter and M10 is
-       waived (make mutants).
+       proved so with eqy, and M16 and M10 are proved equivalent by miters
+       (make mutants). No row is waived.
      - M16 changes the reset value of first_r in dbs_mem_read_stream, which eqy
        cannot prove because its partitions lose the invariant on busy_r. The
        SymbiYosys miter dv/mutants/dbs_mem_read_stream_miter.sby resets the
@@ -35,15 +35,36 @@ is fixed leaves the table.
        its invariant assertions, the same harness reports a different o_data
        for a mutant that sets first_r on a fetch grant and for one that clears
        it on an accept, so its assumptions are not vacuous, and for M16 once
-       the grant rule is left out. M10 keeps stopped_r of dbs_sched_code low
-       after a stop in the lane command issue cycle. It survives every test of
-       make test-sched, because CODE_CYCLES is written only for a kept block.
-       Such a stop needs a stopped job, whose status holds while its block is
-       in a slot, and dbs_block_sched reads o_stopped only together with that
-       status, so the flag changes no port of the scheduler. This was found by
-       reasoning and is not proved, and the row is waived with that reason.
-       M02, M21 and M24 left the table when their lines were removed, and M31
-       to M33 were drawn in their place.
+       the grant rule is left out.
+
+       M10 keeps stopped_r of dbs_sched_code low after a stop in the lane
+       command issue cycle. It survives every test of make test-sched, because
+       CODE_CYCLES is written only for a kept block. The flag differs at the
+       ports of dbs_sched_code, so the miter
+       dv/mutants/dbs_sched_code_miter.sby compares two block schedulers, and a
+       SystemVerilog configuration places the mutated module in the second one
+       only. It proves every output of dbs_block_sched equal by k-induction at
+       depth 2, unbounded. Its only assumptions are the reset in the first
+       cycle and the same power-up state of both copies, and no input is held
+       to its protocol. The invariants state that every register but stopped_r
+       is equal in both copies, that the two flags differ only after a stop in
+       the issue cycle and, up to the end of that block's coding, only while
+       the block's job is stopped, and that a block in a slot belongs to a job
+       that is held and not yet due. Note that the scheduler also reads the
+       flag without the job's status in its overflow check, but a stopped job
+       keeps its status whatever the cause. In make mutants the proof took 27
+       and 28 s of wall time and 20 and 28 CPU-seconds in two runs, and the row
+       no longer runs its test of make test-sched or that test's baseline. With
+       the invariant on the two flags left out, the induction step ends with a
+       different o_code_cycles. A bounded run of 28 cycles, checked in its last
+       cycle only, without the invariants and with the inputs held to a fixed
+       scratch layout, the smallest block size, an idle sort engine and no
+       abort, memory error, busy context or stopped result, finds o_cmpl,
+       o_writer_cmd and six other outputs different for a mutant that sets
+       stopped_r at the start of every block, so the miter is not empty. That
+       mutant fails the induction step of the full proof. M02, M21 and M24 left
+       the table when their lines were removed, and M31 to M33 were drawn in
+       their place.
    * - K4
      - make pnr has laid out dbs_csr, dbs_sort_histogram, dbs_key_former and
        dbs_job_queue, which meet every check. dbs_sort_ctrl misses hold at the

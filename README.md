@@ -59,7 +59,7 @@ one AXI4-Lite register port and one interrupt, and it only compresses.
 | dv/bfm/, dv/tb/ | AXI4 memory and AXI4-Lite bus-functional models, top-level testbench and tests |
 | dv/unit/ | Testbenches of the common modules, the memory master, the sort engine, the coding lane and the scheduler |
 | dv/gate/ | Gate-level runs of the synthesized netlist |
-| dv/mutants/ | Mutant table, the scripts that draw and run it, and the miter of the read stream |
+| dv/mutants/ | Mutant table, the scripts that draw and run it, and the miters of the read stream and the block scheduler |
 | formal/ | SymbiYosys jobs and the coverage flow |
 | syn/ | Elaboration checks, ASAP7 synthesis, timing and layout configuration, and the layout report |
 | doc/ | Specification, interface, microarchitecture, design review, known issues |
@@ -138,7 +138,7 @@ requirements' figure.
 | One 16 MiB block of generated text at order 2, top level | transform time equal to T(n, k) | SORT_CYCLES 9,456,769 = T(n, k), job 30,421,440 cycles against a bound of 30,422,610, stream of 5,947,369 bytes equal to the model's | `make test-max-block` (max_block) |
 | Decisions per input byte on the generated text, order 4 | none | 2.26 | `make ratio` |
 | Worst setup slack of dbs_top in synthesis, slow corner | 2,780 ps clock | +323.4 ps, 0 of 125,983 endpoints failing | `make synth` |
-| Mutant table of 32 rows | every row killed, proved equivalent or waived (at most two) | 27 killed, 3 proved equivalent with eqy, 1 proved equivalent by a miter, 1 waived | `make mutants` |
+| Mutant table of 32 rows | every row killed, proved equivalent or waived (at most two) | 27 killed, 3 proved equivalent with eqy, 2 proved equivalent by miters, none waived | `make mutants` |
 | CI run on a clean clone, eight cores | at most 30 minutes and 90 CPU-minutes | 15.9 minutes and 84.9 CPU-minutes on a machine shared with a layout and a synthesis run, lint, test and elab in 9.7 minutes against the aim of 10 | `.ci/run` |
 | Line and branch coverage of rtl/, unit and top-level tests | at least 90% each, every cover point of the test plan hit | 99.1% of lines (657 of 663), 99.1% of branches (1,015 of 1,024), 10 of 10 cover points | `make coverage` |
 
