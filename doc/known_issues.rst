@@ -55,15 +55,18 @@ is fixed leaves the table.
        keeps its status whatever the cause. In three runs of make mutants on a
        loaded machine the proof took 27 to 31 s of wall time and 20 to 31
        CPU-seconds, and the row no longer runs its test of make test-sched or
-       that test's baseline. Outside make mutants, with the invariant on the
-       two flags left out, the induction step ends with a different
-       o_code_cycles. A bounded run of the same harness over 28 cycles, checked
-       in its last cycle only, without the invariants and with the inputs held
-       to a fixed scratch layout, the smallest block size, an idle sort engine
-       and no abort, memory error, busy context or stopped result, finds
-       o_cmpl, o_writer_cmd and six other outputs different for a mutant that
-       sets stopped_r at the start of every block, so the miter is not empty.
-       That mutant fails the induction step of the full proof.
+       that test's baseline. Run alone in the same way, the test and its
+       baseline had taken 228 CPU-seconds, most of it in the baseline's build,
+       which a full campaign partly shares with the other rows of make
+       test-sched. Outside make mutants, with the invariant on the two flags
+       left out, the induction step ends with a different o_code_cycles. A
+       bounded run of the same harness over 28 cycles, checked in its last
+       cycle only, without the invariants and with the inputs held to a fixed
+       scratch layout, the smallest block size, an idle sort engine and no
+       abort, memory error, busy context or stopped result, finds o_cmpl,
+       o_writer_cmd and six other outputs different for a mutant that sets
+       stopped_r at the start of every block, so the miter is not empty. That
+       mutant fails the induction step of the full proof.
 
        M02, M21 and M24 left the table when their lines were removed, and M31
        to M33 were drawn in their place.
