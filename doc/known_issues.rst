@@ -21,8 +21,8 @@ is fixed leaves the table.
      - Reason or state
    * - K3
      - Of the 32 mutants of the table, M29, M32 and M33 are equivalent and
-       proved so with eqy, M16 is proved equivalent by a miter and M10 is
-       waived (make mutants).
+       proved so with eqy, and M16 and M10 are proved equivalent by miters
+       (make mutants). No row is waived.
      - M16 changes the reset value of first_r in dbs_mem_read_stream, which eqy
        cannot prove because its partitions lose the invariant on busy_r. The
        SymbiYosys miter dv/mutants/dbs_mem_read_stream_miter.sby resets the
@@ -35,13 +35,39 @@ is fixed leaves the table.
        its invariant assertions, the same harness reports a different o_data
        for a mutant that sets first_r on a fetch grant and for one that clears
        it on an accept, so its assumptions are not vacuous, and for M16 once
-       the grant rule is left out. M10 keeps stopped_r of dbs_sched_code low
-       after a stop in the lane command issue cycle. It survives every test of
-       make test-sched, because CODE_CYCLES is written only for a kept block.
-       Such a stop needs a stopped job, whose status holds while its block is
-       in a slot, and dbs_block_sched reads o_stopped only together with that
-       status, so the flag changes no port of the scheduler. This was found by
-       reasoning and is not proved, and the row is waived with that reason.
+       the grant rule is left out.
+
+       M10 keeps stopped_r of dbs_sched_code low after a stop in the lane
+       command issue cycle. It survives every test of make test-sched, because
+       CODE_CYCLES is written only for a kept block. The flag differs at the
+       ports of dbs_sched_code, so the miter
+       dv/mutants/dbs_sched_code_miter.sby compares two block schedulers, and a
+       SystemVerilog configuration places the mutated module in the second one
+       only. It proves every output of dbs_block_sched equal by k-induction at
+       depth 2, unbounded. Its only assumptions are the reset in the first
+       cycle and the same power-up state of both copies, and no input is held
+       to its protocol. The invariants state that every register but stopped_r
+       is equal in both copies, that the two flags differ only after a stop in
+       the issue cycle and, up to the end of that block's coding, only while
+       the block's job is stopped, and that a block in a slot belongs to a job
+       that is held and not yet due. Note that the scheduler also reads the
+       flag without the job's status in its overflow check, but a stopped job
+       keeps its status whatever the cause. In three runs of make mutants on a
+       loaded machine the proof took 27 to 31 s of wall time and 20 to 31
+       CPU-seconds, and the row no longer runs its test of make test-sched or
+       that test's baseline. Run alone in the same way, the test and its
+       baseline had taken 228 CPU-seconds, most of it in the baseline's build,
+       which a full campaign partly shares with the other rows of make
+       test-sched. Outside make mutants, with the invariant on the two flags
+       left out, the induction step ends with a different o_code_cycles. A
+       bounded run of the same harness over 28 cycles, checked in its last
+       cycle only, without the invariants and with the inputs held to a fixed
+       scratch layout, the smallest block size, an idle sort engine and no
+       abort, memory error, busy context or stopped result, finds o_cmpl,
+       o_writer_cmd and six other outputs different for a mutant that sets
+       stopped_r at the start of every block, so the miter is not empty. That
+       mutant fails the induction step of the full proof.
+
        M02, M21 and M24 left the table when their lines were removed, and M31
        to M33 were drawn in their place.
    * - K4
@@ -83,19 +109,29 @@ is fixed leaves the table.
      - Test abort_at_issue of make test-sched reads the state register of
        dbs_sched_code to confirm that its abort reached the cycle of the lane
        command issue. The range coder's own testbench reads coder internals to
-       list its statistics resets.
+       list its statistics resets. The sort engine testbench reads three
+       signals of each scatter lane, to count the cycles in which a flush
+       FIFO holds records back and for its time-out report, and the scheduler
+       testbench prints its state registers when a job does not complete in
+       time.
      - The abort is placed from the sort result handshake at the scheduler's
        ports, but a block dropped before its coding starts shows the same
        ports as a block stopped in the issue cycle. The coding lane testbench
        reads only the lane's ports and drives read and write errors at six
-       points of a block.
+       points of a block. Those other reads of the sort engine and
+       scheduler testbenches only feed reports.
    * - K9
-     - make test-sort-perf and make test-top-perf are not run in CI.
+     - make test-sort-perf and make test-top-perf are not run in CI, nor are
+       the other long targets of README.md (make ratio, test-throughput,
+       test-ratio-top, test-max-block, test-top-load and formal-long).
      - They take about 20 and about 13 minutes of one core. CI runs
        transform_time and coder_rate at 16 KiB, which checks SORT_CYCLES
        against T(n, k) and the coder rate, but the 1.5 cycles per byte target
        is defined at 1 MiB and is checked only by make test-top-perf and make
-       test-sort-perf.
+       test-sort-perf. Of the other targets, CI runs the short forms
+       throughput, throughput_two and sort_load, and make formal runs the flush
+       FIFO and scatter lane proofs at reduced size or depth. The scheduler
+       progress proof has no form in CI.
    * - K12
      - The whole of .ci/run used 84.9 of its 90 CPU-minutes, measured before
        the build changes below.

@@ -59,7 +59,7 @@ one AXI4-Lite register port and one interrupt, and it only compresses.
 | dv/bfm/, dv/tb/ | AXI4 memory and AXI4-Lite bus-functional models, top-level testbench and tests |
 | dv/unit/ | Testbenches of the common modules, the memory master, the sort engine, the coding lane and the scheduler |
 | dv/gate/ | Gate-level runs of the synthesized netlist |
-| dv/mutants/ | Mutant table, the scripts that draw and run it, and the miter of the read stream |
+| dv/mutants/ | Mutant table, the scripts that draw and run it, and the miters of the read stream and the block scheduler |
 | formal/ | SymbiYosys jobs and the coverage flow |
 | syn/ | Elaboration checks, ASAP7 synthesis, timing and layout configuration, and the layout report |
 | doc/ | Specification, interface, microarchitecture, design review, known issues |
@@ -79,7 +79,7 @@ make formal
 make mutants
 ```
 
-Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, GNU make 4.4,
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, GNU make 4.4,
 Python 3 and a C compiler are needed. `.ci/run` checks them and installs the
 Debian packages that are missing.
 
@@ -124,7 +124,7 @@ requirements' figure.
 |---|---|---|---|
 | Transform time, 1 MiB block, order 4, memory of 200-cycle latency | at most 1.5 cycles per byte | 1,151,745 cycles, 1.098 cycles per byte, equal to T(n, k) of the specification | `make test-sort-perf` |
 | Transform time at the top level, 1 MiB block, order 4 | at most 1.5 cycles per byte | 1,151,745 cycles, 1.098 cycles per byte, equal to T(n, k) | `make test-top-perf` (transform_time) |
-| Transform time spread across random, constant, ramp, periodic and text data, 1 KiB and 64 KiB at orders 1, 4 and 8 | at most 2% | 0.000% (every block took exactly T(n, k)) | `make test-sort`, `make test-top` (timing_spread) |
+| Transform time spread across random, constant, ramp, periodic and text data, 1 KiB and 64 KiB at orders 1, 4 and 8 | at most 2% | 0.000% (every block took exactly T(n, k)) | `make test-sort` (group 10, 64 KiB with text), `make test-top` (timing_spread, 1 KiB and 64 KiB without text) |
 | Transform time spread at the top level, 64 KiB, order 4 | at most 2% | 0.000% | `make test-top-perf` (transform_time) |
 | Coder throughput on the generated text at order 4, top level, 1 MiB | at least 0.5 bytes per cycle | 1.012 bytes per cycle (1,036,165 cycles) | `make test-top-perf` (coder_rate) |
 | Compressed size at order 6, 4 MiB blocks, generated text and log set (8 MiB each), model | at most 110% of bz2 level 9 | 94.45% | `make ratio` |
@@ -138,18 +138,24 @@ requirements' figure.
 | One 16 MiB block of generated text at order 2, top level | transform time equal to T(n, k) | SORT_CYCLES 9,456,769 = T(n, k), job 30,421,440 cycles against a bound of 30,422,610, stream of 5,947,369 bytes equal to the model's | `make test-max-block` (max_block) |
 | Decisions per input byte on the generated text, order 4 | none | 2.26 | `make ratio` |
 | Worst setup slack of dbs_top in synthesis, slow corner | 2,780 ps clock | +323.4 ps, 0 of 125,983 endpoints failing | `make synth` |
-| Mutant table of 32 rows | every row killed, proved equivalent or waived (at most two) | 27 killed, 3 proved equivalent with eqy, 1 proved equivalent by a miter, 1 waived | `make mutants` |
+| Mutant table of 32 rows | every row killed, proved equivalent or waived (at most two) | 27 killed, 3 proved equivalent with eqy, 2 proved equivalent by miters, none waived | `make mutants` |
 | CI run on a clean clone, eight cores | at most 30 minutes and 90 CPU-minutes | 15.9 minutes and 84.9 CPU-minutes on a machine shared with a layout and a synthesis run, lint, test and elab in 9.7 minutes against the aim of 10 | `.ci/run` |
 | Line and branch coverage of rtl/, unit and top-level tests | at least 90% each, every cover point of the test plan hit | 99.1% of lines (657 of 663), 99.1% of branches (1,015 of 1,024), 10 of 10 cover points | `make coverage` |
 
 The compressed size is checked at the top level as well as on the model. Every
 RTL stream of every top-level test is compared byte for byte with the model's
 stream for the same input and options, and decoded back to its input by the
-model's decoder. The top-level runs of 1 MiB and more, with the 16 MiB block
-of text at order 2, were made on the RTL of this revision before the coding
-lane's change for a stop after an overflow, which those runs do not reach, and
-gave the same cycle counts as on earlier revisions. They took 10 to 64 CPU-minutes per make
-target, and make test-max-block uses about 1.6 GB per test.
+model's decoder. make test-sort-perf and make test-top-perf were run on this
+revision. The other top-level runs of 1 MiB and more (make test-throughput,
+test-ratio-top, test-max-block and test-top-load) were made before two later
+changes, the coding lane's result for a stop after an overflow and the
+scheduler's rule that writes CODE_CYCLES only for a block that is kept, and
+gave the same cycle counts as on earlier revisions. Those runs have no stop,
+overflow or error, so every block is kept, and the short forms of the
+throughput and load tests in make test-top (throughput, throughput_two and
+sort_load) give the figures of the table on this revision. The long runs
+took 10 to 64 CPU-minutes per make target, and make test-max-block uses about
+1.6 GB per test.
 
 The transform time T(n, k) per input byte follows from specification section
 2.7. It is given in the following table, with the simulated sizes marked.
