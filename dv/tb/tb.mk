@@ -18,7 +18,8 @@ TB_TESTS      ?= smoke reviewer \
                  slot_reuse invariants transform_time coder_rate \
                  many_small_after_large mixed_block_sizes completion_ring_full scratch_exact \
                  ring_races abort_states timing_spread \
-                 reg_same_cycle stats_reset short_blocks throughput sort_load
+                 reg_same_cycle stats_reset short_blocks throughput sort_load \
+                 stream_capacity stream_stop stream_sweep stream_code_limit
 TB_TESTS_TWO  ?= two_inst throughput_two
 # The longest runs, which start first under make -j
 TB_FIRST      := timing_spread two_inst random_jobs patterns many_small_after_large slot_reuse \
@@ -36,7 +37,7 @@ TB_C          := dv/bfm/dbs_axi_mem.c dv/tb/tb_util.c dv/model/dbs_model.c dv/mo
                  dv/model/dbs_model_dpi.c
 TB_DEPS       := $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh dv/tb/tests/tb_review_tests.svh \
                  dv/tb/tests/tb_closure_tests.svh dv/tb/tests/tb_perf_tests.svh \
-                 dv/tb/tests/tb_load_tests.svh \
+                 dv/tb/tests/tb_load_tests.svh dv/tb/tests/tb_stream_tests.svh \
                  dv/model/dbs_model_dpi.svh dv/bfm/dbs_axi_mem.h \
                  dv/model/dbs_model.h $(wildcard rtl/*/*.sv rtl/*/*/*.sv) $(wildcard $(TB_RTL_F)) \
                  $(COVERAGE_FLAG)

@@ -1120,6 +1120,7 @@ module tb_top;
       diff = dbs_model_dpi_decoded_mismatch(model);
       if (diff >= 0) fail($sformatf("%s: decoded byte %0d differs", job_text(job), diff));
     end
+    check_container(job, out_length);
   endtask
 
   // Nothing may land in the guard pages around the destination, at or past
@@ -1378,6 +1379,7 @@ module tb_top;
   `include "tb_closure_tests.svh"
   `include "tb_perf_tests.svh"
   `include "tb_load_tests.svh"
+  `include "tb_stream_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1417,7 +1419,7 @@ module tb_top;
 
     reset_all(16);
     if (!known_test(test_name) && !known_closure_test(test_name) && !known_perf_test(test_name) &&
-        !known_load_test(test_name)) begin
+        !known_load_test(test_name) && !known_stream_test(test_name)) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
     end
