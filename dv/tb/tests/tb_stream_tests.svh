@@ -65,6 +65,8 @@ window_burst_t          reads_open    [ INST]            [$];
 window_burst_t          writes_open   [ INST]            [$];
 int unsigned            cmpl_issued   [ INST];
 int unsigned            cmpl_written  [ INST];
+int unsigned            cmpl_acked    [ INST];
+logic            [11:0] lite_reads    [ INST]            [$];
 logic            [15:0] cmpl_bytes    [ INST];
 bit                     in_reset      [ INST];
 longint unsigned        reset_release [ INST];
@@ -87,6 +89,7 @@ initial begin
   for (int i = 0; i < INST; i++) begin
     cmpl_issued[i]    = 0;
     cmpl_written[i]   = 0;
+    cmpl_acked[i]     = 0;
     cmpl_bytes[i]     = '0;
     in_reset[i]       = 1'b1;
     reset_release[i]  = 0;
@@ -481,6 +484,21 @@ function automatic void window_cycle(input int inst);
     if (burst.beat < burst.beats) window_aw[inst].push_front(burst);
   end
 
+  // CQ_PROD never ahead of the completion write responses. The response of
+  // this cycle is counted after the check, because CQ_PROD may show it only
+  // from the next cycle on.
+  if (s_arvalid[inst] && s_arready[inst]) lite_reads[inst].push_back(s_araddr[inst]);
+  if (s_rvalid[inst] && s_rready[inst] && lite_reads[inst].size() != 0) begin
+    if (lite_reads[inst].pop_front() == REG_CQ_PROD &&
+        ((cmpl_acked[inst] - 32'(s_rdata[inst][15:0])) & 32'hffff) >= 32'h8000)
+      window_fail(inst, $sformatf(
+                  "CQ_PROD reads %0d with %0d completion write responses since reset",
+                  s_rdata[inst][15:0],
+                  cmpl_acked[inst]
+                  ));
+  end
+  if (m_bvalid[inst] && m_bready[inst] && int'(m_bid[inst]) == ID_COMPLETION) cmpl_acked[inst]++;
+
   // Read and write responses are always taken outside reset
   if (!(m_rready[inst] && m_bready[inst]) && !ready_reported[inst]) begin
     ready_reported[inst] = 1'b1;
@@ -503,6 +521,8 @@ for (genvar g = 0; g < INST; g++) begin : g_window_monitor
         writes_open[g].delete();
         cmpl_issued[g]  = 0;
         cmpl_written[g] = 0;
+        cmpl_acked[g]   = 0;
+        lite_reads[g].delete();
         cmpl_bytes[g]   = '0;
       end
       in_reset[g] = 1'b1;
