@@ -748,6 +748,7 @@ task automatic test_stream_capacity();
   longint unsigned lane0;
   longint unsigned cuts   [$];
   int unsigned     empty  [3] = '{0, 23, 24};
+  int unsigned     code_before;
 
   engine_init(0, 1);
 
@@ -788,6 +789,19 @@ task automatic test_stream_capacity();
     submit(job);
   end
   wait_all(0);
+
+  // Lane 0 of block 0 overflows with the engine otherwise idle
+  read_cycles(0);
+  code_before = last_code_cycles[0];
+  job = copy_job(base, 32'(48 + lane0 / 2), 0);
+  job.allowed = 1 << ST_OVERFLOW;
+  run_job(job);
+  read_cycles(0);
+  check(last_code_cycles[0] == code_before, $sformatf(
+        "overflow of lane 0 in block 0: CODE_CYCLES %0d after the job, %0d before",
+        last_code_cycles[0],
+        code_before
+        ));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -811,6 +825,8 @@ task automatic stop_episode(input string what, input int stop_kind, input int sl
   longint unsigned late;
   longint unsigned lo;
   longint unsigned size = round4k(block_bytes(scratch_code[0]));
+  int unsigned sort_before;
+  int unsigned code_before;
 
   bad = filled_job(0, 3 * 1024, 1, 0, 1'b0, FILL_RANDOM);
   next = filled_job(0, 1024, 2, 0, 1'b1, FILL_TEXT);
@@ -846,6 +862,9 @@ task automatic stop_episode(input string what, input int stop_kind, input int sl
     end
   endcase
 
+  read_cycles(0);
+  sort_before = last_sort_cycles[0];
+  code_before = last_code_cycles[0];
   submit(bad);
   submit(next);
 
@@ -865,6 +884,25 @@ task automatic stop_episode(input string what, input int stop_kind, input int sl
   // The next job's block may use the failing slot
   wait_done(bad);
   u_mem.clear_errors(0);
+
+  // A stopped sort or coding leaves its cycle register unchanged
+  read_cycles(0);
+  if (stop_kind <= 2)
+    check(last_code_cycles[0] == code_before, $sformatf(
+          "%s: CODE_CYCLES %0d after the stop, %0d before", what, last_code_cycles[0], code_before
+          ));
+  if (stop_kind <= 1)
+    check(last_sort_cycles[0] == sort_before, $sformatf(
+          "%s: SORT_CYCLES %0d after the stop, %0d before", what, last_sort_cycles[0], sort_before
+          ));
+  else
+    check(64'(last_sort_cycles[0]) == dbs_model_dpi_sort_cycles(1024, bad.order), $sformatf(
+          "%s: SORT_CYCLES %0d after the stop, T(1024, %0d) = %0d",
+          what,
+          last_sort_cycles[0],
+          bad.order,
+          dbs_model_dpi_sort_cycles(1024, bad.order)
+          ));
   check(spy_reads[SPY_LATE_SOURCE] == 0, $sformatf(
         "%s: %0d reads of the source of skipped blocks of %s",
         what,
