@@ -76,6 +76,7 @@ bit                     job_closed    [int unsigned];
 dst_beat_t              dst_beats     [longint unsigned];
 
 // Read bursts and written beats of instance 0 that touch a range
+bit                     spy_any;
 bit                     spy_on        [SPIES];
 longint unsigned        spy_lo        [SPIES];
 longint unsigned        spy_hi        [SPIES];
@@ -97,10 +98,12 @@ initial begin
     window_reports[i] = 0;
   end
   for (int w = 0; w < SPIES; w++) spy_on[w] = 1'b0;
+  spy_any = 1'b0;
 end
 
 function automatic void spy_set(input int which, input longint unsigned lo,
                                 input longint unsigned hi, input int id_lo, input int id_hi);
+  spy_any               = 1'b1;
   spy_on[which]         = 1'b1;
   spy_lo[which]         = lo;
   spy_hi[which]         = hi;
@@ -113,10 +116,12 @@ endfunction
 
 function automatic void spy_clear();
   for (int w = 0; w < SPIES; w++) spy_on[w] = 1'b0;
+  spy_any = 1'b0;
 endfunction
 
 function automatic void spy_burst(input int id, input bit is_write, input longint unsigned first,
                                   input longint unsigned last);
+  if (!spy_any) return;
   for (int w = 0; w < SPIES; w++) begin
     if (!spy_on[w] || id < spy_id_lo[w] || id > spy_id_hi[w]) continue;
     if (first > spy_hi[w] || last < spy_lo[w]) continue;
@@ -186,13 +191,29 @@ endfunction
 
 // A destination write must lie inside [dst, dst + capacity), a source read
 // must touch [src, src + length)
+function automatic bit in_destination(input job_t job, input longint unsigned first,
+                                      input longint unsigned last);
+  return first >= job.dst && last < job.dst + 64'(job.capacity);
+endfunction
+
+function automatic bit in_source(input job_t job, input longint unsigned first,
+                                 input longint unsigned last);
+  return job.length != 0 && first < job.src + 64'(job.length) && last >= job.src;
+endfunction
+
+// Called for every destination beat and source burst, so the job lists are
+// searched in place rather than copied
 function automatic bit destination_of(input int inst, input longint unsigned first,
                                       input longint unsigned last, output job_t job);
-  job_t jobs[$];
-  void'(open_jobs(inst, jobs));
-  foreach (jobs[i]) begin
-    if (first >= jobs[i].dst && last < jobs[i].dst + 64'(jobs[i].capacity)) begin
-      job = jobs[i];
+  foreach (pending[inst][i]) begin
+    if (job_open(inst, pending[inst][i]) && in_destination(pending[inst][i], first, last)) begin
+      job = pending[inst][i];
+      return 1'b1;
+    end
+  end
+  foreach (held_jobs[i]) begin
+    if (job_open(inst, held_jobs[i]) && in_destination(held_jobs[i], first, last)) begin
+      job = held_jobs[i];
       return 1'b1;
     end
   end
@@ -201,12 +222,10 @@ endfunction
 
 function automatic bit source_of(input int inst, input longint unsigned first,
                                  input longint unsigned last);
-  job_t jobs[$];
-  void'(open_jobs(inst, jobs));
-  foreach (jobs[i]) begin
-    if (jobs[i].length != 0 && first < jobs[i].src + 64'(jobs[i].length) && last >= jobs[i].src)
-      return 1'b1;
-  end
+  foreach (pending[inst][i])
+  if (job_open(inst, pending[inst][i]) && in_source(pending[inst][i], first, last)) return 1'b1;
+  foreach (held_jobs[i])
+  if (job_open(inst, held_jobs[i]) && in_source(held_jobs[i], first, last)) return 1'b1;
   return 1'b0;
 endfunction
 
@@ -346,87 +365,78 @@ function automatic void window_read(input int inst, input int id, input longint 
   bit fits;
   string stream;
   case (id)
-    0, 1, 2, 3: begin
-      fits   = in_records(inst, addr, last) || source_of(inst, addr, last);
-      stream = "sort lane read outside arrays A and B and the open jobs' sources";
-    end
-    4, 5, 6, 7: begin
-      fits   = in_l_buffer(inst, addr, last);
-      stream = "coding lane read outside the L buffers";
-    end
-    8: begin
-      fits   = in_copy_areas(inst, addr, last);
-      stream = "substream copy read outside the substream areas";
-    end
-    9: begin
-      fits   = addr >= dq_base(inst) && last < dq_base(inst) + RING_ENTRIES * DESC_BYTES;
-      stream = "descriptor fetch outside the descriptor ring";
-    end
-    default: begin
-      fits   = 1'b0;
-      stream = "read with an ID above 9";
-    end
+    0, 1, 2, 3: fits = in_records(inst, addr, last) || source_of(inst, addr, last);
+    4, 5, 6, 7: fits = in_l_buffer(inst, addr, last);
+    8:          fits = in_copy_areas(inst, addr, last);
+    9:          fits = addr >= dq_base(inst) && last < dq_base(inst) + RING_ENTRIES * DESC_BYTES;
+    default:    fits = 1'b0;
   endcase
-  if (!fits)
-    window_fail(inst, $sformatf("%s: ID %0d, 0x%012h, %0d beats", stream, id, addr, beats));
+  if (fits) return;
+
+  case (id)
+    0, 1, 2, 3: stream = "sort lane read outside arrays A and B and the open jobs' sources";
+    4, 5, 6, 7: stream = "coding lane read outside the L buffers";
+    8:          stream = "substream copy read outside the substream areas";
+    9:          stream = "descriptor fetch outside the descriptor ring";
+    default:    stream = "read with an ID above 9";
+  endcase
+  window_fail(inst, $sformatf("%s: ID %0d, 0x%012h, %0d beats", stream, id, addr, beats));
 endfunction
 
+// Scratch regions are 4 KiB aligned, so a beat lies wholly inside or outside
+// each of them, and only destination beats need the exact strobed bytes
 function automatic void window_write_beat(
     input int inst, input int id, input longint unsigned addr, input logic [31:0] strobes);
-  longint unsigned first;
-  longint unsigned last;
-  int low = 32;
-  int high = -1;
+  longint unsigned first = addr;
+  longint unsigned last = addr + 31;
+  int low = 0;
+  int high = 31;
   job_t job;
   bit fits;
   string stream;
 
-  for (int i = 0; i < 32; i++) begin
-    if (strobes[i]) begin
-      if (low == 32) low = i;
-      high = i;
-    end
+  if (strobes == '0) return;
+  if (id == 4 || id == ID_STREAM_WRITER || spy_any) begin
+    while (!strobes[low]) low++;
+    while (!strobes[high]) high--;
+    first = addr + 64'(low);
+    last  = addr + 64'(high);
   end
-  if (high < 0) return;
-  first = addr + 64'(low);
-  last  = addr + 64'(high);
   if (inst == 0) spy_burst(id, 1'b1, first, last);
 
   case (id)
-    0, 1, 2, 3: begin
-      fits   = in_records(inst, first, last) || in_l_buffer(inst, first, last);
-      stream = "sort lane write outside arrays A and B and the L buffers";
-    end
+    0, 1, 2, 3: fits = in_records(inst, first, last) || in_l_buffer(inst, first, last);
     4, ID_STREAM_WRITER: begin
       fits = destination_of(inst, first, last, job);
-      stream = $sformatf(
-          "%s write %s",
-          (id == 4) ? "coding lane 0" : "stream writer",
-          outside_text(
-              inst, first, last
-          )
-      );
       if (fits) begin
         if (!dst_beats.exists(addr) || dst_beats[addr].tag != job.tag)
           dst_beats[addr] = '{job.tag, 32'h0};
         dst_beats[addr].strobes |= strobes;
       end
     end
-    5, 6, 7: begin
-      fits   = in_lane_area(inst, id - 4, first, last);
-      stream = $sformatf("coding lane %0d write outside its substream areas", id - 4);
-    end
+    5, 6, 7: fits = in_lane_area(inst, id - 4, first, last);
     9: begin
       completion_bytes(inst, addr, strobes);
       fits = 1'b1;
     end
-    default: begin
-      fits   = 1'b0;
-      stream = "write with an ID above 9";
-    end
+    default: fits = 1'b0;
   endcase
-  if (!fits)
-    window_fail(inst, $sformatf("%s: ID %0d, bytes 0x%012h to 0x%012h", stream, id, first, last));
+  if (fits) return;
+
+  case (id)
+    0, 1, 2, 3: stream = "sort lane write outside arrays A and B and the L buffers";
+    4, ID_STREAM_WRITER:
+    stream = $sformatf(
+        "%s write %s",
+        (id == 4) ? "coding lane 0" : "stream writer",
+        outside_text(
+            inst, first, last
+        )
+    );
+    5, 6, 7: stream = $sformatf("coding lane %0d write outside its substream areas", id - 4);
+    default: stream = "write with an ID above 9";
+  endcase
+  window_fail(inst, $sformatf("%s: ID %0d, bytes 0x%012h to 0x%012h", stream, id, first, last));
 endfunction
 
 function automatic void retire(input int inst, input bit is_write, input logic [ID_W-1:0] id);
