@@ -88,7 +88,14 @@ is fixed leaves the table.
        mutants 26.0 and formal 6.0. The longest top-level tests are
        timing_spread, two_inst and random_jobs, at 160 to 220 CPU-seconds
        each. CPU time on a loaded machine runs above that of an idle one, so
-       the margin on the CI machine is not known.
+       the margin on the CI machine is not known. The tests stream_capacity,
+       stream_stop, stream_sweep and stream_code_limit were added to make test
+       after that run and took 17, 11, 6 and 1 CPU-seconds in make test-top
+       with COVERAGE=1 on a machine shared with a layout run. The bus window
+       checks that every top-level test runs since then left the CPU time of
+       eight top-level tests within the spread of repeated runs, 432
+       CPU-seconds in all against 431 without them, run side by side. The
+       whole of .ci/run has not been measured again.
    * - K15
      - A start of dbs_read_requester with i_empty low would send its request
        even for a length of zero, which the memory master answers with no
