@@ -20,14 +20,30 @@ is fixed leaves the table.
      - Item
      - Reason or state
    * - K3
-     - Three of the 32 mutants of the table are equivalent and one is waived
-       (make mutants).
-     - eqy proves M29, M32 and M33 equivalent. M16 changes the reset value of
-       first_r in dbs_mem_read_stream, which is read only after an accepted
-       request has set it. eqy cannot prove this because its partitions lose
-       the invariant on busy_r, so the row is waived with that reason. M02,
-       M21 and M24 left the table when their lines were removed, and M31 to
-       M33 were drawn in their place.
+     - Of the 32 mutants of the table, M29, M32 and M33 are equivalent and
+       proved so with eqy, M16 is proved equivalent by a miter and M10 is
+       waived (make mutants).
+     - M16 changes the reset value of first_r in dbs_mem_read_stream, which eqy
+       cannot prove because its partitions lose the invariant on busy_r. The
+       SymbiYosys miter dv/mutants/dbs_mem_read_stream_miter.sby resets the
+       product's and the mutated stream together, drives both with the same
+       inputs and proves every output equal by k-induction at depth 2,
+       unbounded, for the slot counts 5, 2 and 1 of dbs_mem_read. In make
+       mutants it took 18 s of wall time and 11 CPU-seconds. The miter assumes
+       that a fetch is granted only to a stream that asks, which
+       a_grant_requested of dbs_rr_arb proves. Bounded to 12 cycles and without
+       its invariant assertions, the same harness reports a different o_data
+       for a mutant that sets first_r on a fetch grant and for one that clears
+       it on an accept, so its assumptions are not vacuous, and for M16 once
+       the grant rule is left out. M10 keeps stopped_r of dbs_sched_code low
+       after a stop in the lane command issue cycle. It survives every test of
+       make test-sched, because CODE_CYCLES is written only for a kept block.
+       Such a stop needs a stopped job, whose status holds while its block is
+       in a slot, and dbs_block_sched reads o_stopped only together with that
+       status, so the flag changes no port of the scheduler. This was found by
+       reasoning and is not proved, and the row is waived with that reason.
+       M02, M21 and M24 left the table when their lines were removed, and M31
+       to M33 were drawn in their place.
    * - K4
      - make pnr has laid out dbs_csr, dbs_sort_histogram, dbs_key_former and
        dbs_job_queue, which meet every check. dbs_sort_ctrl misses hold at the
@@ -67,19 +83,29 @@ is fixed leaves the table.
      - Test abort_at_issue of make test-sched reads the state register of
        dbs_sched_code to confirm that its abort reached the cycle of the lane
        command issue. The range coder's own testbench reads coder internals to
-       list its statistics resets.
+       list its statistics resets. The sort engine testbench reads three
+       signals of each scatter lane, to count the cycles in which a flush
+       FIFO holds records back and for its time-out report, and the scheduler
+       testbench prints its state registers when a job does not complete in
+       time.
      - The abort is placed from the sort result handshake at the scheduler's
        ports, but a block dropped before its coding starts shows the same
        ports as a block stopped in the issue cycle. The coding lane testbench
        reads only the lane's ports and drives read and write errors at six
-       points of a block.
+       points of a block. Those other reads of the sort engine and
+       scheduler testbenches only feed reports.
    * - K9
-     - make test-sort-perf and make test-top-perf are not run in CI.
+     - make test-sort-perf and make test-top-perf are not run in CI, nor are
+       the other long targets of README.md (make ratio, test-throughput,
+       test-ratio-top, test-max-block, test-top-load and formal-long).
      - They take about 20 and about 13 minutes of one core. CI runs
        transform_time and coder_rate at 16 KiB, which checks SORT_CYCLES
        against T(n, k) and the coder rate, but the 1.5 cycles per byte target
        is defined at 1 MiB and is checked only by make test-top-perf and make
-       test-sort-perf.
+       test-sort-perf. Of the other targets, CI runs the short forms
+       throughput, throughput_two and sort_load, and make formal runs the flush
+       FIFO and scatter lane proofs at reduced size or depth. The scheduler
+       progress proof has no form in CI.
    * - K12
      - The whole of .ci/run used 84.9 of its 90 CPU-minutes.
      - Measured by .ci/run on a clean clone with eight cores, on a machine
@@ -88,14 +114,21 @@ is fixed leaves the table.
        mutants 26.0 and formal 6.0. The longest top-level tests are
        timing_spread, two_inst and random_jobs, at 160 to 220 CPU-seconds
        each. CPU time on a loaded machine runs above that of an idle one, so
-       the margin on the CI machine is not known. The tests stream_capacity,
-       stream_stop, stream_sweep and stream_code_limit were added to make test
-       after that run and took 17, 11, 6 and 1 CPU-seconds in make test-top
-       with COVERAGE=1 on a machine shared with a layout run. The bus window
-       checks that every top-level test runs since then left the CPU time of
-       eight top-level tests within the spread of repeated runs, 432
-       CPU-seconds in all against 431 without them, run side by side. The
-       whole of .ci/run has not been measured again.
+       the margin on the CI machine is not known. The top-level tests
+       cycles_ok, cycles_sort_stop, cycles_code_stop, cycles_overflow and
+       reg_rules came later and took 101 and 142 CPU-seconds together in two
+       runs of make test-top COVERAGE=1 on the shared machine, which that
+       figure does not hold. Run alone with two rows at once, beside a layout
+       run, make mutants took 39.0 CPU-minutes before M16 was proved by its
+       miter and the rows with a short test were built at -O0, and 29.0
+       CPU-minutes after.
+       The tests stream_capacity, stream_stop, stream_sweep and
+       stream_code_limit took 17, 11, 6 and 1 CPU-seconds in make test-top
+       with COVERAGE=1 on the shared machine. The bus window checks that every
+       top-level test runs since then left the CPU time of eight top-level
+       tests within the spread of repeated runs, 432 CPU-seconds in all
+       against 431 without them, run side by side. The whole of .ci/run has
+       not been measured since.
    * - K15
      - A start of dbs_read_requester with i_empty low would send its request
        even for a length of zero, which the memory master answers with no
@@ -194,4 +227,17 @@ is fixed leaves the table.
        priority, so no cycle is spare. One more register on the error path
        would let SORT_CYCLES take the cycles of a sort whose data had an
        error. The coding has four cycles to spare. This was found by reading
-       the RTL and has not been simulated.
+       the RTL. Tests cycles_sort_stop and cycles_code_stop (make test-top)
+       answer the last write response of the sort and of the coding lanes of
+       a 1,024-byte block at order 2 with SLVERR, and both pass at seeds 1 to
+       3. They show the rule at the present timing, not the margin.
+   * - K30
+     - After a job whose last block fits its space and whose end marker does
+       not, test cycles_overflow takes CODE_CYCLES either unchanged or
+       written. At seed 1 (2,000 random bytes at order 1, capacity one byte
+       below the stream) it was written.
+     - Such a stop counts for the coding only within the four cycles of the
+       block check, and the ports show no event of that check. A probe at
+       seed 1 saw no stream writer burst past the block header before the
+       stop, so no write at the ports places the stop after the check
+       either.

@@ -1379,6 +1379,7 @@ module tb_top;
   `include "tb_closure_tests.svh"
   `include "tb_perf_tests.svh"
   `include "tb_load_tests.svh"
+  `include "tb_status_tests.svh"
   `include "tb_stream_tests.svh"
 
   // ---------------------------------------------------------------------------
@@ -1386,6 +1387,7 @@ module tb_top;
   // ---------------------------------------------------------------------------
   initial begin
     longint unsigned limit;
+    bit              known;
 
     errors      = 0;
     first_error = "";
@@ -1418,8 +1420,10 @@ module tb_top;
     if ($test$plusargs("axi_log")) u_mem.set_log(1'b1);
 
     reset_all(16);
-    if (!known_test(test_name) && !known_closure_test(test_name) && !known_perf_test(test_name) &&
-        !known_load_test(test_name) && !known_stream_test(test_name)) begin
+    known = known_test(test_name) || known_closure_test(test_name) || known_perf_test(test_name) ||
+        known_load_test(test_name) || known_status_test(test_name) ||
+        known_stream_test(test_name);
+    if (!known) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
     end
