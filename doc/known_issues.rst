@@ -148,7 +148,13 @@ is fixed leaves the table.
        figure does not hold. Run alone with two rows at once, beside a layout
        run, make mutants took 39.0 CPU-minutes before M16 was proved by its
        miter and the rows with a short test were built at -O0, and 29.0
-       CPU-minutes after. The whole of .ci/run has not been measured since.
+       CPU-minutes after.
+       The tests stream_capacity, stream_stop, stream_sweep and
+       stream_code_limit took 17, 11, 6 and 1 CPU-seconds in make test-top
+       with COVERAGE=1 on the shared machine. The bus window checks that every
+       top-level test runs since then left the CPU time of eight top-level
+       tests within the spread of repeated runs, 432 CPU-seconds in all
+       against 431 without them, run side by side.
 
        Three build changes of make test were measured later, each before and
        after on clean build folders with nice -n 15 and JOBS=2, on the
