@@ -79,9 +79,9 @@ make formal
 make mutants
 ```
 
-Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, GNU make 4.4,
-Python 3 and a C compiler are needed. `.ci/run` checks them and installs the
-Debian packages that are missing.
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with the bitwuzla and
+yices solvers, eqy, GNU make 4.4, Python 3 and a C compiler are needed.
+`.ci/run` checks them and installs the Debian packages that are missing.
 
 With COVERAGE=1 every Verilator test build counts lines, branches and the cover
 points of the test plan (formal/dbs_cover_bind.sv), and every test run writes
