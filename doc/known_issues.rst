@@ -251,8 +251,17 @@ is fixed leaves the table.
    * - K27
      - The assertions inside the RTL modules are not part of any formal job.
      - read_slang defines SYNTHESIS, so the formal jobs read the RTL without
-       its ifndef SYNTHESIS blocks. Those assertions run in simulation only,
-       and the formal harnesses state their own properties.
+       its ifndef SYNTHESIS blocks, and it rejects the implications and
+       $stable of those blocks as unsupported SVA. Those assertions run in
+       simulation only, and the formal harnesses state their own properties.
+       A trial run read them through copies of the RTL with the implications
+       written out by a script of about 600 lines. With 51 assertions left out
+       where k-induction at the task's depth fails on them, and two more
+       (K31, K32), every job passed, at about 2.3 to 3.1 CPU-minutes more for
+       make formal. The script and its list of left-out assertions are not
+       part of the tree, because they add much tooling for a partial result
+       and CI has no CPU margin for it (K12). Stronger harness invariants are
+       needed first.
    * - K29
      - SORT_CYCLES stays unchanged after a write error on the last write of a
        sort only because the error stops the job one cycle before the sort
@@ -277,3 +286,23 @@ is fixed leaves the table.
        seed 1 saw no stream writer burst past the block header before the
        stop, so no write at the ports places the stop after the check
        either.
+   * - K31
+     - a_wr_addr_range and a_rd_addr_range of dbs_ram_1r1w fail in the first
+       cycle of reset when read into the formal jobs (trial of K27), in
+       dbs_fifo at 5 words and in dbs_mem_read.
+     - In the first cycle of reset the flops still hold their power-up
+       values. In dbs_fifo the write and fetch pointers held 7, past the 5
+       words, with i_in_valid high, so both RAM enables were high. The RAM
+       enables are not gated by reset and the assertions have no disable iff.
+       By the RTL, a write during reset leaves no state that is read after
+       reset. Simulation starts every flop at zero, so no test sees this.
+   * - K32
+     - a_dead_slot_job_stopped and a_ok_block_fits of dbs_block_sched fail in
+       a bounded run of 16 cycles from reset of its formal harness with the
+       RTL assertions read in (trial of K27).
+     - The harness's sort engine returns a result with stopped set while
+       o_sort_stop is low and the job's status is OK, so the slot is marked
+       dead. dbs_sort_ctrl sets stopped only after a stop request, so the
+       harness is freer than the sort engine. That a_ok_block_fits fails from
+       the same cause was not traced. The harness should tie the stopped flag
+       to the stop request.
