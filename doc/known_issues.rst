@@ -139,38 +139,24 @@ is fixed leaves the table.
        FIFO and scatter lane proofs at reduced size or depth. The scheduler
        progress proof has no form in CI.
    * - K12
-     - The whole of .ci/run used 84.9 of its 90 CPU-minutes, measured before
-       the build changes below.
-     - Measured by .ci/run on a clean clone with eight cores, on a machine
-       shared with a layout run and a synthesis run: 15.9 minutes in all,
-       with lint, test and elab in 9.7 minutes. Test took 52.5 CPU-minutes,
-       mutants 26.0 and formal 6.0. The longest top-level tests are
-       timing_spread, two_inst and random_jobs, at 160 to 220 CPU-seconds
-       each. CPU time on a loaded machine runs above that of an idle one, so
-       the margin on the CI machine is not known. The top-level tests
-       cycles_ok, cycles_sort_stop, cycles_code_stop, cycles_overflow and
-       reg_rules came later and took 101 and 142 CPU-seconds together in two
-       runs of make test-top COVERAGE=1 on the shared machine, which that
-       figure does not hold. Run alone with two rows at once, beside a layout
-       run, make mutants took 39.0 CPU-minutes before M16 was proved by its
-       miter and the rows with a short test were built at -O0, and 29.0
-       CPU-minutes after.
-       The tests stream_capacity, stream_stop, stream_sweep and
-       stream_code_limit took 17, 11, 6 and 1 CPU-seconds in make test-top
-       with COVERAGE=1 on the shared machine. The bus window checks that every
-       top-level test runs since then left the CPU time of eight top-level
-       tests within the spread of repeated runs, 432 CPU-seconds in all
-       against 431 without them, run side by side.
-
-       Three build changes of make test were measured later, each before and
-       after on clean build folders with nice -n 15 and JOBS=2, on the
-       machine shared with a layout run. The unit benches (make test
-       COVERAGE=1 TESTS="test-code test-sched test-mem test-common
-       test-model") went from 688 to 590 CPU-seconds with the lock in the
-       object cache, and to 457 with the scheduler, memory master and range
-       coder models at -O0. make test-sort COVERAGE=1 went from 885 to 477
-       CPU-seconds with its model at -O1 in place of -Os. That is about 11
-       CPU-minutes less at two jobs.
+     - .ci/run takes 127.5 CPU-minutes against its 90, and lint, test and
+       elab take 11.9 minutes against the aim of 10.
+     - Measured by .ci/run on a clean clone with an empty HOME, alone on a
+       machine of eight cores (Xeon at 2.0 GHz, one thread per core): 19.4
+       minutes in all. Test took 82.6 CPU-minutes, mutants 34.5, formal 9.6
+       and lint, coverage and elab 0.8. The 53 top-level tests took 54.6
+       CPU-minutes of the test step, the longest being timing_spread (424
+       CPU-seconds), two_inst (369) and random_jobs (308). The same run
+       beside a layout run took 29.5 minutes and 114.5 CPU-minutes. An
+       earlier run on a faster machine took 84.9 CPU-minutes, with
+       timing_spread, two_inst and random_jobs at 160 to 220 CPU-seconds each,
+       and since then nine top-level tests were added (about 3 CPU-minutes
+       there) while the unit and sort bench builds and the mutant campaign
+       were made cheaper by about 11 and 10 CPU-minutes on the shared machine.
+       The budget therefore depends on the machine, and on this one it is
+       not met. Shorter stimuli for the longest top-level tests, or mutant
+       rows that share the test step's builds and baselines, are the next
+       steps.
    * - K15
      - A start of dbs_read_requester with i_empty low would send its request
        even for a length of zero, which the memory master answers with no
