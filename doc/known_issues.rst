@@ -72,10 +72,9 @@ is fixed leaves the table.
        to M33 were drawn in their place.
    * - K4
      - make pnr has laid out dbs_csr, dbs_sort_histogram, dbs_key_former,
-       dbs_job_queue, dbs_stream_writer and dbs_block_sched, which meet every
-       check. dbs_sort_ctrl misses hold at the BC corner by 4.4 ps (TNS -39.0
-       ps), dbs_mem_master misses after two attempts, and dbs_scatter_lane
-       and dbs_code_lane have not been laid out.
+       dbs_job_queue, dbs_sort_ctrl, dbs_stream_writer and dbs_block_sched,
+       which meet every check. dbs_mem_master misses after two attempts, and
+       dbs_scatter_lane and dbs_code_lane have not been laid out.
      - The first attempt at dbs_mem_master (92,925 cells) stopped in clock
        tree synthesis, where hold repair reached its buffer limit at the AXI
        read-data inputs, because the input minimum delay was relative to the
@@ -84,20 +83,19 @@ is fixed leaves the table.
        stopped in global routing with 231 overflowing edges of 5,970,042
        (0.004%), all among the unit's 8,073 port pins at the edge of a die of
        42,585 um2 at 40% utilization. A larger die or more pin layers for that
-       unit is the next step. dbs_sort_ctrl met every check with the earlier
-       port delays (BC hold +3.5 ps), and under the present ones its worst
-       hold paths run from registers to the write-data pins of its bucket RAM
-       macro at the BC corner. A hold slack margin in the flow's repair
-       (HOLD_SLACK_MARGIN) of 20 ps is now the default of syn/config.mk, and
-       dbs_sort_ctrl has not been laid out again with it. The first four
-       units were laid out before the margin was set, with their present RTL
-       and SDC. dbs_stream_writer (25,052 cells) and dbs_block_sched (25,495
+       unit is the next step. Without a hold margin in the flow's repair,
+       dbs_sort_ctrl missed hold at the BC corner by 4.4 ps (TNS -39.0 ps), on
+       register to macro write-data paths of its bucket RAM. With the margin
+       of 20 ps (HOLD_SLACK_MARGIN), now the default of syn/config.mk, its
+       second attempt under the present port delays met every check, at +2.6
+       ps of BC hold. The first four units were laid out before the margin
+       was set, with their present RTL and SDC. dbs_stream_writer (25,052 cells) and dbs_block_sched (25,495
        cells) were laid out with the margin, with one hold buffer in
        dbs_block_sched and none in dbs_stream_writer. A unit of 10,000 cells
-       took about 30 minutes on the shared machine, dbs_block_sched 52
-       minutes, dbs_stream_writer 2 hours with its detailed routing at 5,226
-       violations after the first iteration, and dbs_mem_master 1 hour 45
-       minutes to global routing.
+       took about 30 minutes on the shared machine, dbs_sort_ctrl 28 minutes,
+       dbs_block_sched 52 minutes, dbs_stream_writer 2 hours with its
+       detailed routing at 5,226 violations after the first iteration, and
+       dbs_mem_master 1 hour 45 minutes to global routing.
    * - K5
      - Pin polarity and hold behaviour of the ASAP7 fakeram and fakeregfile
        macros are assumed (active-high enables, write mask 1 writes, output

@@ -193,17 +193,15 @@ ps at 2,780 ps).
 | dbs_sort_histogram | 917 and 2 macros | 633.9 | +1,583.6 / 0 | +74.9 / 0 | +1,659.5 / 0 | +18.8 / 0 | 0 | 0 |
 | dbs_key_former | 8,358 | 1,070.4 | +538.3 / 0 | +80.4 / 0 | +855.9 / 0 | +31.8 / 0 | 0 | 0 |
 | dbs_job_queue | 9,707 | 1,280.6 | +399.7 / 0 | +95.1 / 0 | +793.2 / 0 | +34.6 / 0 | 0 | 0 |
-| dbs_sort_ctrl | 15,891 and 2 macros | 2,741.4 | +960.6 / 0 | +41.9 / 0 | +1,490.9 / 0 | -4.4 / -39.0 | 0 | 0 |
+| dbs_sort_ctrl | 15,953 and 2 macros | 2,745.9 | +960.8 / 0 | +51.6 / 0 | +1,491.1 / 0 | +2.6 / 0 | 0 | 0 |
 | dbs_stream_writer | 25,052 | 3,330.1 | +721.3 / 0 | +101.8 / 0 | +936.3 / 0 | +39.1 / 0 | 0 | 0 |
 | dbs_block_sched | 25,495 | 3,631.2 | +905.9 / 0 | +69.3 / 0 | +1,500.8 / 0 | +34.5 / 0 | 0 | 0 |
 
-dbs_stream_writer and dbs_block_sched were laid out by `make pnr` as it
-stands, with a hold repair margin of 20 ps (HOLD_SLACK_MARGIN in
-syn/config.mk). The first five rows were laid out before that margin was set,
+dbs_sort_ctrl, dbs_stream_writer and dbs_block_sched were laid out by `make
+pnr` as it stands, with a hold repair margin of 20 ps (HOLD_SLACK_MARGIN in
+syn/config.mk). The first four rows were laid out before that margin was set,
 as `make pnr HOLD_SLACK_MARGIN=0` lays them out, and the RTL and SDC of those
-units have not changed since. dbs_sort_ctrl misses hold at the BC corner by
-4.4 ps, on register to macro write-data paths of its bucket RAM, and has not
-been laid out again with the margin. dbs_mem_master passed clock tree
+units have not changed since. dbs_mem_master passed clock tree
 synthesis with 265 hold buffers, but global routing ended with 231
 overflowing edges of 5,970,042, all among its 8,073 port pins at the edge of
 the die. dbs_scatter_lane and dbs_code_lane have not been laid out
