@@ -31,12 +31,16 @@ set io_max_delay  [expr {0.30 * $clk_period}]
 # insertion delay before the engine's registers capture it (over 400 ps in the
 # memory master), and the hold repair would buffer every input by that much.
 #
-# The minimum input delay of 130 ps stands for the peer's clock-to-output and
-# route, and covers the skew between the reference pin and the capturing
-# register. The peer's register is given 30 ps of hold time on an output, which
-# covers its own hold requirement (below 10 ps at the fast corner).
-set in_min_delay  130
-set out_min_delay -30
+# The minimum delays are those of the fastest peer that the interface allows,
+# a DFFHQNx1 behind no route whose clock leads the reference pin by the whole
+# 100 ps of allowed skew. Its clock-to-output is at least 32 ps at the BC
+# corner, so an input can change 68 ps before the edge, and -70 ps is used.
+# The driving cell adds only the delay of the port's own load. An output must
+# hold for the peer's hold time (below 10 ps at BC) plus the skew. Units are
+# laid out one at a time, so these are also the hold budgets of the
+# connections between units, and each side takes the whole skew.
+set in_min_delay  -70
+set out_min_delay -110
 
 set data_inputs   [all_inputs -no_clocks]
 set data_outputs  [all_outputs]
