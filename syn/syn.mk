@@ -72,8 +72,9 @@ synth:
 # other, because a large unit takes many GB. The memory master and the coding
 # lane are past 40,000 cells and are laid out by their parts, so the logic
 # between those parts is not laid out, which in the coding lane is its beat
-# unpacker, token FIFO and block control. A unit whose flow fails leaves its
-# reports missing, and the report script then fails on it.
+# unpacker, token FIFO and block control. Each unit's results, logs and
+# reports are removed before its run, so a unit whose flow fails has none, and
+# both the failed run and the report script then fail the target.
 #
 # A unit named <module>_slots<N> is that module at the parameters that
 # config.mk gives the name. The read stream is laid out in this way once for
@@ -85,6 +86,7 @@ PNR_UNITS    ?= dbs_csr dbs_job_queue dbs_mem_read_core dbs_mem_read_stream_slot
                 dbs_stream_writer
 PNR_CORES    ?= 4
 PNR_DIR      := $(BUILD)/pnr
+PNR_RUN_DIRS := logs objects reports results
 
 pnr_make = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) \
@@ -98,29 +100,35 @@ pnr_make = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the OpenROAD flow" >&2; exit 1; }
-	@for unit in $(PNR_UNITS); do \
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
 	  module=$${unit%_slots*}; \
+	  rm -rf $(addprefix $(PNR_DIR)/$$unit/,$(PNR_RUN_DIRS)); \
 	  mkdir -p $(PNR_DIR)/$$unit; \
 	  echo "pnr: $$unit, log in $(PNR_DIR)/$$unit/flow.log"; \
 	  $(call pnr_make,$$unit,$$module) finish > $(PNR_DIR)/$$unit/flow.log 2>&1 && \
 	  $(call pnr_make,$$unit,$$module) run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) \
 	    DBS_CORNER_REPORT=$(abspath $(PNR_DIR))/$$unit/reports/asap7/$$unit/base/corners.txt \
-	    >> $(PNR_DIR)/$$unit/flow.log 2>&1 || \
-	  echo "pnr: the flow failed on $$unit" >&2; \
-	done
-	@$(MAKE) --no-print-directory pnr-report
+	    >> $(PNR_DIR)/$$unit/flow.log 2>&1 || { \
+	    echo "pnr: the flow failed on $$unit" >&2; failed="$$failed $$unit"; }; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || failed="$$failed report"; \
+	test -z "$$failed" || { echo "pnr: failed:$$failed" >&2; exit 1; }
 
 pnr-report:
 	python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
 
 # The flow up to pin placement only, to check the die of a unit with many
-# ports before its full run. A pin that finds no slot fails the flow.
+# ports before its full run. A pin that finds no slot fails the flow. The
+# unit's earlier results are removed first, as in make pnr, so the logs read
+# are this run's.
 PNR_PIN_LINES = IFP-0100 IFP-0104 PPL-0001 PPL-0002
 
 pnr-pins:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr-pins: FLOW_HOME does not hold the OpenROAD flow" >&2; exit 1; }
 	@for unit in $(PNR_UNITS); do \
 	  module=$${unit%_slots*}; \
+	  rm -rf $(addprefix $(PNR_DIR)/$$unit/,$(PNR_RUN_DIRS)); \
 	  mkdir -p $(PNR_DIR)/$$unit; \
 	  echo "pnr-pins: $$unit, log in $(PNR_DIR)/$$unit/pins.log"; \
 	  $(call pnr_make,$$unit,$$module) $(abspath $(PNR_DIR))/$$unit/results/asap7/$$unit/base/3_2_place_iop.odb \
