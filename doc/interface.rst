@@ -507,9 +507,9 @@ a block. Register accesses are served during that time.
 
 The engine has one clock, i_clk, and runs at 360 MHz (2,780 ps). Both AXI
 peers and the source of i_rst_n must be registers clocked from the same clock
-tree as the engine, with their clock edge balanced to the engine's own
-registers. The budget of every port is given in the following table, in
-picoseconds from the clock edge at the engine's registers.
+tree as the engine, with a clock skew to the engine's registers below 100 ps.
+The budget of every port is given in the following table, in picoseconds from
+the clock edge at the engine's registers.
 
 .. table:: Port timing at 2,780 ps
 
@@ -517,14 +517,16 @@ picoseconds from the clock edge at the engine's registers.
    Figure                  Value                  Meaning
    ======================  =====================  ==============================
    Input, latest           834 (30 % of period)   peer's clock-to-output and route
-   Input, earliest         130                    peer's clock-to-output and route
+   Input, earliest         -70                    peer's clock-to-output less skew
    Output, setup           834 (30 % of period)   route and peer's setup time
-   Output, hold            30                     peer's hold time and skew
+   Output, hold            110                    peer's hold time and skew
    Input drive             BUFx2 of ASAP7         peer's output stage
    Output load             4 fF                   one register input and a route
    ======================  =====================  ==============================
 
-The earliest input time also covers the clock skew between the peer and the
-engine's registers, so that skew must stay below about 100 ps. These figures are
-the port delays of syn/constraint.sdc, which times each unit against the clock
-at one of its own registers.
+The earliest input time is that of a DFFHQNx1 peer with no route at the BC
+corner (32 ps clock-to-output) whose clock leads by the whole skew, and the
+output hold covers a peer hold time of up to 10 ps plus that skew. A plain
+register peer therefore meets both. These figures are the port delays of
+syn/constraint.sdc, which times each unit against the clock at one of its own
+registers.
