@@ -113,12 +113,13 @@ the rising edge of i_clk.
 ------------------
 
 Every burst is INCR with 32-byte beats. A read burst never crosses a 512-byte
-address boundary, so it has at most 16 beats. A write burst lies inside one
-128-byte aligned line, so it has at most 4 beats, and its strobes mark the bytes
-written. Reads use IDs 0 to 9 and writes use IDs 0 to 9, one ID per internal
-stream, so the responses of one stream return in order. At most 16 read bursts
-and 64 write bursts are outstanding. o_m_axi_rready and o_m_axi_bready are 1
-outside reset and 0 in it (section 6).
+address boundary, so it has at most 16 beats. Reads of a source cover only the
+32-byte beats that hold bytes of [src, src + length). A write burst lies inside
+one 128-byte aligned line, so it has at most 4 beats, and its strobes mark the
+bytes written. Reads use IDs 0 to 9 and writes use IDs 0 to 9, one ID per
+internal stream, so the responses of one stream return in order. At most 16
+read bursts and 64 write bursts are outstanding. o_m_axi_rready and
+o_m_axi_bready are 1 outside reset and 0 in it (section 6).
 
 The memory may interleave the beats of read bursts with different IDs and may
 return the responses of different IDs in any order. The engine raises AWVALID
@@ -232,11 +233,14 @@ The bits of STATUS are defined by the following table.
    ===  ========  ================================================================
 
 While ENABLE is 1 and HALT and FATAL are 0, IDLE also reads 0 when descriptors
-have been posted that are not yet fetched or handed over. HALTED and the IDLE
-interrupt event follow the HALT bit only, and the event needs IDLE to rise, so
-setting HALT on an engine that is already idle raises no event.
+have been posted that are not yet fetched or handed over. A read accepted in the
+cycle after the write of DQ_PROD or CTRL that posts them or lets them run
+returns IDLE 0. HALTED and the IDLE interrupt event follow the HALT bit only,
+and the event needs IDLE to rise, so setting HALT on an engine that is already
+idle raises no event.
 
-The queue fetches up to four descriptors ahead. While HALT is 1, descriptors
+The queue fetches up to four descriptors beyond the jobs in the engine, so
+(DQ_CONS - CQ_PROD) mod 2^16 never exceeds 8. While HALT is 1, descriptors
 already fetched (DQ_CONS has passed them) wait in the queue. They do not hold
 IDLE low, HALT_ABORT does not abort them, they run when HALT is cleared, and a
 reset loses them without a completion. A job that the queue had already offered
@@ -279,10 +283,11 @@ because a ring access belongs to no job.
 
 SORT_CYCLES is written when a block's sort ends with its result, and
 CODE_CYCLES when all four coding lanes of a block have returned their
-substreams and the coded block fits its space, each as one 32-bit value. A
-sort or a coding that is stopped (by an error, an abort or an overflow of any
-lane or of the stream) leaves its register unchanged. A read in the same cycle
-as an update returns either the whole old or the whole new value.
+substreams and the coded block fits its space (its header and all four
+substreams end within the capacity), each as one 32-bit value. A sort or a
+coding that is stopped (by an error, an abort or an overflow of any lane or of
+the stream) leaves its register unchanged. A read in the same cycle as an
+update returns either the whole old or the whole new value.
 
 SORT_CYCLES holds the transform time of the block as defined in specification
 section 2.7. CODE_CYCLES counts the cycles from the one in which the four coding
@@ -373,7 +378,8 @@ when (CQ_PROD - v) mod 2^16 is at most (CQ_PROD - CQ_CONS) mod 2^16, and is
 otherwise rejected as above. The completion ring is full when
 (CQ_PROD - CQ_CONS) mod 2^16 is 64. While it is full the engine holds the next
 completion and does not write it. Jobs behind it can keep running until their
-own completions are due.
+own completions are due. A job whose completion is held is still in the engine,
+so IDLE and HALTED stay 0 until a write of CQ_CONS frees an entry.
 
 A write to DQ_PROD while a descriptor fetch is in flight takes effect at once.
 The fetch in flight finishes, and the new descriptors are fetched after it in
@@ -437,11 +443,16 @@ following table.
    ===========================================  ==========================================
    State of job i                               Outcome
    ===========================================  ==========================================
-   Posted or fetched, not yet in the engine     Completes ABORTED without running
+   Posted or fetched, not yet in the engine     Completes ABORTED without running, also
+                                                when its descriptor is invalid
    In the engine, completion not yet due        Stops and drains, completes ABORTED
    Completion due or written                    Ignored, the completion keeps its status
    Outside DQ_CONS to DQ_PROD and not in use    Ignored
    ===========================================  ==========================================
+
+The first cause that stops a job sets its status. An error response counts from
+the cycle in which it reaches the ERR registers, so an abort written after they
+show it leaves MEM_ERROR.
 
 A fetched descriptor waits in the queue until its job enters the engine. Job i
 enters the engine once the jobs before it have entered, its descriptor has been

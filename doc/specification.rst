@@ -453,7 +453,8 @@ Here D = R(Bmax) + 3 · R(Bmax/2) is the size of a slot. The area needed is
 
 which is 49,152 bytes for 1 KiB, 65,536 bytes for 2 KiB, 98,304 bytes for
 4 KiB and 21 · Bmax from 8 KiB on. Block j of the engine's sequence (counted
-over all jobs since reset) uses slot j mod 2.
+over every block that the sort engine has accepted since reset, also one that
+is stopped) uses slot j mod 2.
 
 7. Block Pipeline
 =================
