@@ -413,3 +413,52 @@ of reset (design section 5.3). The cases are listed in the following table.
 Rows E3 to E8 come from a reviewer who had no part in the two changes and
 read only the specification, the interface and the design. The reviewer found
 no fault in the rule by which the scheduler takes a unit's result.
+
+7. Port Hold Budget and Layout Flow
+===================================
+
+Two faults were later found in the layout of the units. The minimum port delays
+of syn/constraint.sdc assumed a peer slower than interface section 7 allows,
+and make pnr could report an earlier run of a unit whose new run had failed.
+The cases are listed in the following table.
+
+.. list-table:: Port hold budget and layout flow
+   :header-rows: 1
+   :widths: 5 30 8 27 20 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - P1
+     - The minimum input delay was 130 ps and the minimum output delay -30 ps.
+       A DFFHQNx1 peer at the BC corner changes an input 32 to 60 ps after its
+       own edge, which may lead the engine's by the 100 ps of skew that
+       interface section 7 allows, and on an output it needs its hold time
+       (below 10 ps) plus that skew. The input hold checks were optimistic by
+       about 70 to 95 ps at zero skew and 170 to 195 ps at the allowed skew,
+       more than the BC hold WNS of any unit in the layout table of README.md
+       (+2.6 to +43.8 ps), and the output checks by up to 80 ps. Because
+       dbs_top is laid out unit by unit, these budgets were also the only hold
+       check of the connections between units.
+     - Critical
+     - The minimum input delay is -70 ps and the minimum output delay -110 ps,
+       relative to one register clock pin of the unit (syn/constraint.sdc).
+       Interface section 7 gives the same figures.
+     - make pnr and make pnr-report, hold WNS of every unit at the WC and BC
+       corners
+     - Not yet run
+   * - P2
+     - make pnr did not clear a unit's work folder, and a failed finish step
+       only printed a line. The target took the exit status of make
+       pnr-report, which read the earlier run's 6_report.json, 5_2_route.json
+       and corners.txt, so a unit whose new run failed could pass with its
+       old row.
+     - Major
+     - make pnr removes the logs, objects, reports and results of each unit
+       before its run and fails when the flow or the corner step of any unit
+       fails. make pnr-pins removes them too.
+     - The exit status of make pnr on a unit whose flow fails
+     - Not yet run

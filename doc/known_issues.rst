@@ -107,18 +107,19 @@ is fixed leaves the table.
        5, 2 and 1 (5,533, 5,357 and 5,209 cells). The first attempt at
        dbs_mem_write was killed for memory in the second detailed routing
        iteration, at 24.3 GB, and its second attempt, with the sparse rail
-       vias, routed at a peak of 12.4 GB and met every check.
+       vias, routed at a peak of 12.4 GB and met every check under the port
+       hold budget that design review P1 replaced.
 
        Without a hold margin in the flow's repair, dbs_sort_ctrl missed hold
        at the BC corner by 4.4 ps (TNS -39.0 ps), on register to macro
        write-data paths of its bucket RAM. With the margin of 20 ps
        (HOLD_SLACK_MARGIN), now the default of syn/config.mk, its second
-       attempt met every check. dbs_sort_histogram and dbs_key_former were
-       laid out before the margin was set. On eight cores shared with
-       simulation, the flow steps took 5 to 6 minutes for each read stream, 4
-       for dbs_csr, 8 for dbs_job_queue, 13 for dbs_range_coder, 15 for
-       dbs_mem_read_core, 18 for dbs_code_packer, 19 for dbs_block_sched and
-       41 for dbs_mem_write.
+       attempt met every check under the earlier budget. dbs_sort_histogram
+       and dbs_key_former were laid out before the margin was set. On eight
+       cores shared with simulation, the flow steps took 5 to 6 minutes for
+       each read stream, 4 for dbs_csr, 8 for dbs_job_queue, 13 for
+       dbs_range_coder, 15 for dbs_mem_read_core, 18 for dbs_code_packer, 19
+       for dbs_block_sched and 41 for dbs_mem_write.
    * - K5
      - Pin polarity and hold behaviour of the ASAP7 fakeram and fakeregfile
        macros are assumed (active-high enables, write mask 1 writes, output
