@@ -62,13 +62,16 @@ $(FORMAL_PKG_RING): rtl/pkg/dbs_pkg.sv
 	$(call reduced_pkg,$(FORMAL_PKG_RING_SET))
 
 # One line per task: the status that sby wrote, the mode and the depth. A
-# task without a status file, or with anything but PASS, is a failure.
+# task without a status file, or with anything but PASS, is a failure. The
+# status files of the last run are removed first, because sby clears a task's
+# folder only once it starts that task, and a run that stops earlier would
+# leave them to be read.
 $(FORMAL_BUILD)/%.result: formal/%.sby formal-force $(FORMAL_PKG) $(FORMAL_PKG_SORT) $(FORMAL_PKG_RING)
 	@mkdir -p $(@D)
-	@TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f --prefix $(FORMAL_BUILD)/$* $< \
+	@tasks=$$(awk '/^\[tasks\]/ {t = 1; next} /^\[/ {t = 0} t && NF {print $$1}' $<); \
+	rm -f $@ $(FORMAL_BUILD)/$*/status $$(for task in $$tasks; do echo $(FORMAL_BUILD)/$*_$$task/status; done); \
+	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f --prefix $(FORMAL_BUILD)/$* $< \
 	  > $(FORMAL_BUILD)/$*.log 2>&1 || true; \
-	tasks=$$(awk '/^\[tasks\]/ {t = 1; next} /^\[/ {t = 0} t && NF {print $$1}' $<); \
-	rm -f $@; \
 	for task in $${tasks:-.}; do \
 	  if [ "$$task" = . ]; then name=$*; else name=$*_$$task; fi; \
 	  dir=$(FORMAL_BUILD)/$$name; \
