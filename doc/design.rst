@@ -318,7 +318,8 @@ dbs_ram_1rw (one port) hold every array in flops in the simulation build. In
 the ASAP7 build (DBS_ASAP7) an array of more than 4,096 bits is placed as a
 grid of macros by dbs_asap7_tile_array, and smaller arrays stay in flops. Read
 data is returned one cycle after the read, or two with the output register of
-dbs_ram_1r1w (OUT_REG).
+dbs_ram_1r1w (OUT_REG). o_rd_data keeps the last word read until the next read.
+In dbs_ram_1rw a write counts as a read, because it returns the old word.
 
 The tile array chooses the macro size with the lowest total area for the
 array, where every macro is charged 200 um2 above its cell area for halo, pins
