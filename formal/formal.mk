@@ -10,9 +10,11 @@ FORMAL_JOBS         ?= dbs_fifo dbs_skid dbs_rr_arb dbs_mem_write dbs_mem_write_
 FORMAL_TIMEOUT      ?= 900
 FORMAL_LONG_JOBS    ?= dbs_flush_fifo_full dbs_scatter_lane_stalls dbs_block_sched_progress
 FORMAL_LONG_TIMEOUT ?= 3600
-FORMAL_PKG          := $(FORMAL_BUILD)/pkg/dbs_pkg.sv
-FORMAL_PKG_SORT     := $(FORMAL_BUILD)/pkg_sort/dbs_pkg.sv
-FORMAL_PKG_RING     := $(FORMAL_BUILD)/pkg_ring/dbs_pkg.sv
+# The .sby files read the reduced packages from build/formal, so they are made
+# there whatever FORMAL_BUILD is
+FORMAL_PKG          := build/formal/pkg/dbs_pkg.sv
+FORMAL_PKG_SORT     := build/formal/pkg_sort/dbs_pkg.sv
+FORMAL_PKG_RING     := build/formal/pkg_ring/dbs_pkg.sv
 
 COVERAGE_BUILD  ?= $(BUILD)/coverage
 COVERAGE_MIN    ?= 90
