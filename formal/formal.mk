@@ -28,7 +28,7 @@ COVERAGE_MIN    ?= 90
 # Each reduced package is a copy of dbs_pkg.sv with the NAME=VALUE settings
 # below. Every substitution must take on exactly one line, so a change of the
 # package layout stops the build instead of proving the full-size constants by
-# accident.
+# accident. A package is made again when dbs_pkg.sv or this file changes.
 define reduced_pkg
 @mkdir -p $(@D)
 cp $< $@.tmp
@@ -54,13 +54,13 @@ FORMAL_PKG_SORT_SET := BUCKETS=4 FLUSH_LINES=8 BLK_W=6 PTR_W=13
 # The job queue's cover run uses rings of eight entries
 FORMAL_PKG_RING_SET := RING_ENTRIES=8 RING_W=3
 
-$(FORMAL_PKG): rtl/pkg/dbs_pkg.sv
+$(FORMAL_PKG): rtl/pkg/dbs_pkg.sv formal/formal.mk
 	$(call reduced_pkg,$(FORMAL_PKG_SET))
 
-$(FORMAL_PKG_SORT): rtl/pkg/dbs_pkg.sv
+$(FORMAL_PKG_SORT): rtl/pkg/dbs_pkg.sv formal/formal.mk
 	$(call reduced_pkg,$(FORMAL_PKG_SORT_SET))
 
-$(FORMAL_PKG_RING): rtl/pkg/dbs_pkg.sv
+$(FORMAL_PKG_RING): rtl/pkg/dbs_pkg.sv formal/formal.mk
 	$(call reduced_pkg,$(FORMAL_PKG_RING_SET))
 
 # One line per task: the status that sby wrote, the mode and the depth. A
