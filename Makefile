@@ -54,8 +54,12 @@ export OBJCACHE_ROOT  := $(CURDIR)
 # Every run of a unit bench or a top-level test with its default seed and
 # arguments that passes leaves a file of its name here (top_smoke for the
 # top-level smoke test), holding the COVERAGE setting. The mutant campaign
-# then needs no baseline of that run.
+# then needs no baseline of that run. A pass file is dated to the start of the
+# make call rather than to the end of its run, so that a source edited while
+# the tests run is newer than the pass file.
 PASSED          := $(BUILD)/passed
+PASSED_DATE     := $(shell date +%s.%N)
+pass_file        = echo $(COVERAGE) > $(1); touch -d @$(PASSED_DATE) $(1)
 
 .PHONY: all lint lint-verilator lint-slang elab test help
 

@@ -94,7 +94,7 @@ $(TB_LOGS)/%.result: $(TB_BIN) tb-force
 	read wall cpu < $(@D)/$*.time; line="$$line ($$wall s, cpu $$cpu s)"; \
 	echo "$$line" > $@; echo "$$line"; \
 	if [ "$(TB_SEED)" = 1 ] && [ -z "$(strip $(TB_ARGS))" ] && [ "$${line%% *}" = PASS ]; then \
-	  echo $(COVERAGE) > $(PASSED)/top_$*; fi
+	  $(call pass_file,$(PASSED)/top_$*); fi
 
 $(addprefix $(TB_LOGS)/,$(addsuffix .result,$(TB_TESTS_TWO))): TB_TEST_ARGS = +two
 

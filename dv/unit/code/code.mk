@@ -54,7 +54,7 @@ test-code: $(foreach t,$(CODE_TESTS),$(CODE_BUILD)/$(t)/Vtb_dbs_$(t))
 	    pass=$$((pass + $$(echo "$$line" | sed -E 's/.*: ([0-9]+) passed.*/\1/'))); \
 	    fail=$$((fail + $$(echo "$$line" | sed -E 's/.* ([0-9]+) failed/\1/'))); \
 	  fi; \
-	  if [ -z "$(CODE_ARGS)" ] && [ $$fail -eq 0 ]; then echo $(COVERAGE) > $(PASSED)/code_$$t; fi; \
+	  if [ -z "$(CODE_ARGS)" ] && [ $$fail -eq 0 ]; then $(call pass_file,$(PASSED)/code_$$t); fi; \
 	done; \
 	echo "code: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]

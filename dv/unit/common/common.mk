@@ -40,7 +40,7 @@ test-common-%:
 	  > $(COMMON_OUT)/$*/run.log 2>&1 \
 	  || (cat $(COMMON_OUT)/$*/run.log; false)
 	@grep -E '^$*: [1-9][0-9]* passed, 0 failed$$' $(COMMON_OUT)/$*/run.log
-	@if [ "$(COMMON_SEED)" = 1 ]; then echo $(COVERAGE) > $(PASSED)/common_$*; fi
+	@if [ "$(COMMON_SEED)" = 1 ]; then $(call pass_file,$(PASSED)/common_$*); fi
 
 # The same RAM bench on the ASAP7 macro mapping and its simulation models
 test-common-dbs_ram_asap7:
@@ -55,7 +55,7 @@ test-common-dbs_ram_asap7:
 	  > $(COMMON_OUT)/dbs_ram_asap7/run.log 2>&1 \
 	  || (cat $(COMMON_OUT)/dbs_ram_asap7/run.log; false)
 	@grep -E '^dbs_ram_asap7: [1-9][0-9]* passed, 0 failed$$' $(COMMON_OUT)/dbs_ram_asap7/run.log
-	@if [ "$(COMMON_SEED)" = 1 ]; then echo $(COVERAGE) > $(PASSED)/common_dbs_ram_asap7; fi
+	@if [ "$(COMMON_SEED)" = 1 ]; then $(call pass_file,$(PASSED)/common_dbs_ram_asap7); fi
 
 # -----------------------------------------------------------------------------
 # Lint

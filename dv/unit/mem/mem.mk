@@ -38,7 +38,7 @@ test-mem:
 	  exit 1; \
 	fi
 	@grep -qE '^mem: [0-9]+ passed, 0 failed$$' $(MEM_BUILD)/test.log
-	@if [ "$(MEM_SEED)" = 1 ]; then echo $(COVERAGE) > $(PASSED)/mem; fi
+	@if [ "$(MEM_SEED)" = 1 ]; then $(call pass_file,$(PASSED)/mem); fi
 
 lint-mem:
 	verilator --lint-only -Wall --top-module dbs_mem_master rtl/lint.vlt $(MEM_RTL)

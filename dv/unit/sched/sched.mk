@@ -36,4 +36,4 @@ test-sched:
 	@$(SCHED_BUILD)/obj/tb_sched +verilator+quiet $(SCHED_ARGS) $(call coverage_file,sched) | \
 	  grep -v 'Verilog $$finish$$' | tee $(SCHED_BUILD)/run.log
 	@tail -n 1 $(SCHED_BUILD)/run.log | grep -q '^sched: [0-9]* passed, 0 failed$$'
-	@if [ -z "$(SCHED_ARGS)" ]; then echo $(COVERAGE) > $(PASSED)/sched; fi
+	@if [ -z "$(SCHED_ARGS)" ]; then $(call pass_file,$(PASSED)/sched); fi

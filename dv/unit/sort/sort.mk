@@ -54,7 +54,7 @@ test-sort: $(foreach group,$(filter $(SORT_GROUPS),$(SORT_FIRST)) $(SORT_GROUPS)
 	    pass=$$((pass + $$(echo "$$line" | sed -E 's/.*: ([0-9]+) passed.*/\1/'))); \
 	    fail=$$((fail + $$(echo "$$line" | sed -E 's/.* ([0-9]+) failed/\1/'))); \
 	  fi; \
-	  if [ $$fail -eq 0 ]; then echo $(COVERAGE) > $(PASSED)/sort_g$$group; fi; \
+	  if [ $$fail -eq 0 ]; then $(call pass_file,$(PASSED)/sort_g$$group); fi; \
 	done; \
 	grep -hE "^  cycles per block|^pass  time spread|^FAIL  time spread" $(SORT_BUILD)/group10.log || true; \
 	echo "sort: $$pass passed, $$fail failed"; \
