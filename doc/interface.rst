@@ -528,16 +528,22 @@ the clock edge at the engine's registers.
    Figure                  Value                  Meaning
    ======================  =====================  ==============================
    Input, latest           834 (30 % of period)   peer's clock-to-output and route
-   Input, earliest         -70                    peer's clock-to-output less skew
+   Input, earliest         -80                    peer's clock-to-output less skew
    Output, setup           834 (30 % of period)   route and peer's setup time
-   Output, hold            110                    peer's hold time and skew
+   Output, hold            120                    peer's hold time and skew
    Input drive             BUFx2 of ASAP7         peer's output stage
    Output load             4 fF                   one register input and a route
    ======================  =====================  ==============================
 
-The earliest input time is that of a DFFHQNx1 peer with no route at the BC
-corner (32 ps clock-to-output) whose clock leads by the whole skew, and the
-output hold covers a peer hold time of up to 10 ps plus that skew. A plain
-register peer therefore meets both. These figures are the port delays of
-syn/constraint.sdc, which times each unit against the clock at one of its own
-registers.
+The earliest input time is that of a flip-flop or latch peer of the ASAP7 RVT
+library with no route at the BC corner (22 ps clock-to-output at the least)
+whose clock leads by the whole skew. The output hold covers a peer hold time of
+up to 20 ps, which holds for a clock transition of up to 80 ps at the peer,
+plus that skew. These figures are the port delays of syn/constraint.sdc,
+which times each unit against the clock at one of its own registers.
+
+The ten handshake outputs that are held at 0 from the first cycle of reset
+(section 6) are gated by i_rst_n, so a change of i_rst_n reaches them through
+one gate. That path cannot meet the earliest input time and the output hold
+together (it misses them by about 160 ps at BC), so the integrator must add
+its hold delay at the top level.

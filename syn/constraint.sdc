@@ -32,15 +32,17 @@ set io_max_delay  [expr {0.30 * $clk_period}]
 # memory master), and the hold repair would buffer every input by that much.
 #
 # The minimum delays are those of the fastest peer that the interface allows,
-# a DFFHQNx1 behind no route whose clock leads the reference pin by the whole
-# 100 ps of allowed skew. Its clock-to-output is at least 32 ps at the BC
-# corner, so an input can change 68 ps before the edge, and -70 ps is used.
-# The driving cell adds only the delay of the port's own load. An output must
-# hold for the peer's hold time (below 10 ps at BC) plus the skew. Units are
-# laid out one at a time, so these are also the hold budgets of the
-# connections between units, and each side takes the whole skew.
-set in_min_delay  -70
-set out_min_delay -110
+# a flip-flop or latch of the RVT library behind no route, whose clock leads
+# the reference pin by the whole 100 ps of allowed skew. Its clock-to-output
+# at the BC corner is at least 22 ps (DHLx1 into one register input), so an
+# input can change 78 ps before the edge, and -80 ps is used. The driving cell
+# adds only the delay of the port's own load. An output must hold for the
+# peer's hold time (up to 20 ps at BC with a clock transition of up to 80 ps)
+# plus the skew. Units are laid out one at a time, so these are also the hold
+# budgets of the connections between units, and each side takes the whole
+# skew.
+set in_min_delay  -80
+set out_min_delay -120
 
 set data_inputs   [all_inputs -no_clocks]
 set data_outputs  [all_outputs]
