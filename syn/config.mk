@@ -178,3 +178,8 @@ endif
 # register-to-macro write-data paths by a few ps at the BC corner, so repair
 # aims 20 ps above zero at every corner.
 export HOLD_SLACK_MARGIN   ?= 20
+
+# The port budgets of constraint.sdc need hold buffers on most ports, past the
+# repair's default limit, which pnr_hold.tcl lifts before each repair step.
+export PRE_CTS_TCL          = $(DBS_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(DBS_ROOT)/syn/pnr_hold.tcl

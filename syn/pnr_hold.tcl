@@ -1,0 +1,13 @@
+# =============================================================================
+# pnr_hold.tcl
+# Hold repair without the flow's buffer limit
+# =============================================================================
+
+# The port hold budgets need far more hold buffers than the flow's default
+# limit of 20 % of the cells (dbs_csr took 2,135 on 3,602 cells), so every
+# timing repair of the unit may add buffers up to its whole cell count.
+rename repair_timing_helper orfs_repair_timing_helper
+
+proc repair_timing_helper {args} {
+  orfs_repair_timing_helper {*}$args -max_buffer_percent 100
+}
