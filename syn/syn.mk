@@ -93,7 +93,7 @@ pnr_make = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_NAME=$(2) \
   DESIGN_NICKNAME=$(1) \
   DBS_FILE_LIST=$(SYNTH_F) \
-  WORK_HOME=$(abspath $(PNR_DIR)/$(1)) \
+  WORK_HOME=$(abspath $(3)/$(1)) \
   NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr-report pnr-pins
@@ -106,8 +106,8 @@ pnr:
 	  rm -rf $(addprefix $(PNR_DIR)/$$unit/,$(PNR_RUN_DIRS)); \
 	  mkdir -p $(PNR_DIR)/$$unit; \
 	  echo "pnr: $$unit, log in $(PNR_DIR)/$$unit/flow.log"; \
-	  $(call pnr_make,$$unit,$$module) finish > $(PNR_DIR)/$$unit/flow.log 2>&1 && \
-	  $(call pnr_make,$$unit,$$module) run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) \
+	  $(call pnr_make,$$unit,$$module,$(PNR_DIR)) finish > $(PNR_DIR)/$$unit/flow.log 2>&1 && \
+	  $(call pnr_make,$$unit,$$module,$(PNR_DIR)) run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) \
 	    DBS_CORNER_REPORT=$(abspath $(PNR_DIR))/$$unit/reports/asap7/$$unit/base/corners.txt \
 	    >> $(PNR_DIR)/$$unit/flow.log 2>&1 || { \
 	    echo "pnr: the flow failed on $$unit" >&2; failed="$$failed $$unit"; }; \
@@ -119,24 +119,25 @@ pnr-report:
 	python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
 
 # The flow up to pin placement only, to check the die of a unit with many
-# ports before its full run. A pin that finds no slot fails the flow. The
-# unit's earlier results are removed first, as in make pnr, so the logs read
-# are this run's.
+# ports before its full run. A pin that finds no slot fails the flow. It has
+# work folders of its own, cleared before each unit as in make pnr, so the
+# logs read are this run's and the layouts of make pnr are kept.
 PNR_PIN_LINES = IFP-0100 IFP-0104 PPL-0001 PPL-0002
+PNR_PINS_DIR  := $(BUILD)/pnr-pins
 
 pnr-pins:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr-pins: FLOW_HOME does not hold the OpenROAD flow" >&2; exit 1; }
 	@for unit in $(PNR_UNITS); do \
 	  module=$${unit%_slots*}; \
-	  rm -rf $(addprefix $(PNR_DIR)/$$unit/,$(PNR_RUN_DIRS)); \
-	  mkdir -p $(PNR_DIR)/$$unit; \
-	  echo "pnr-pins: $$unit, log in $(PNR_DIR)/$$unit/pins.log"; \
-	  $(call pnr_make,$$unit,$$module) $(abspath $(PNR_DIR))/$$unit/results/asap7/$$unit/base/3_2_place_iop.odb \
-	    > $(PNR_DIR)/$$unit/pins.log 2>&1 || { \
-	    tail -n 20 $(PNR_DIR)/$$unit/pins.log; echo "pnr-pins: the flow failed on $$unit" >&2; exit 1; }; \
+	  rm -rf $(addprefix $(PNR_PINS_DIR)/$$unit/,$(PNR_RUN_DIRS)); \
+	  mkdir -p $(PNR_PINS_DIR)/$$unit; \
+	  echo "pnr-pins: $$unit, log in $(PNR_PINS_DIR)/$$unit/pins.log"; \
+	  $(call pnr_make,$$unit,$$module,$(PNR_PINS_DIR)) $(abspath $(PNR_PINS_DIR))/$$unit/results/asap7/$$unit/base/3_2_place_iop.odb \
+	    > $(PNR_PINS_DIR)/$$unit/pins.log 2>&1 || { \
+	    tail -n 20 $(PNR_PINS_DIR)/$$unit/pins.log; echo "pnr-pins: the flow failed on $$unit" >&2; exit 1; }; \
 	  for line in $(PNR_PIN_LINES); do \
-	    grep -h "$$line" $(PNR_DIR)/$$unit/logs/asap7/$$unit/base/2_1_floorplan.log \
-	      $(PNR_DIR)/$$unit/logs/asap7/$$unit/base/3_2_place_iop.log || { \
+	    grep -h "$$line" $(PNR_PINS_DIR)/$$unit/logs/asap7/$$unit/base/2_1_floorplan.log \
+	      $(PNR_PINS_DIR)/$$unit/logs/asap7/$$unit/base/3_2_place_iop.log || { \
 	      echo "pnr-pins: $$line is missing from the logs of $$unit" >&2; exit 1; }; \
 	  done; \
 	done
