@@ -46,8 +46,8 @@ TB_DEPS       := $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh dv/tb/tests/tb_review
                  dv/tb/tests/tb_axi_tests.svh dv/tb/tests/tb_rule_tests.svh \
                  dv/tb/tests/tb_addr_tests.svh dv/tb/tests/tb_desc_tests.svh \
                  dv/model/dbs_model_dpi.svh dv/bfm/dbs_axi_mem.h \
-                 dv/model/dbs_model.h $(wildcard rtl/*/*.sv rtl/*/*/*.sv) $(wildcard $(TB_RTL_F)) \
-                 $(COVERAGE_FLAG)
+                 dv/model/dbs_model.h dv/model/dbs_gen.h formal/dbs_cover_bind.sv \
+                 $(wildcard rtl/*/*.sv rtl/*/*/*.sv) $(wildcard $(TB_RTL_F)) $(COVERAGE_FLAG)
 
 # X and initial values are random, and RAM models start random too. The model
 # is compiled at -O1, which takes about half the compile time of -O2 for a
