@@ -113,7 +113,7 @@ $(GATE_TB_TOP): dv/tb/tb_top.sv
 GATE_BIN      := $(GATE_BUILD)/top/obj/Vtb_top
 
 $(GATE_BIN): $(GATE_TB_NETLIST) $(GATE_TB_TOP) $(GATE_MACROS) $(GATE_TB_SV) $(TB_C) \
-             $(wildcard dv/tb/tests/*.svh) dv/model/dbs_model_dpi.svh
+             $(wildcard dv/tb/tests/*.svh) dv/model/dbs_model_dpi.svh $(MODEL_HEADERS)
 	@mkdir -p $(@D)
 	timeout $(GATE_BUILD_TIMEOUT) $(VERILATOR) $(GATE_VFLAGS) -Mdir $(@D) -o Vtb_top $(GATE_TB_NETLIST) \
 	  $(GATE_MACROS) $(GATE_TB_SV) $(GATE_TB_TOP) $(abspath $(TB_C)) > $(@D)/../build.log 2>&1 || { \
