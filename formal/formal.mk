@@ -113,22 +113,31 @@ formal-force:
 # Coverage
 # -----------------------------------------------------------------------------
 # Every run of the suite, as the name of its data file and the target that
-# makes it. The report uses the data that make test left, and runs again only
-# the targets whose data is missing.
+# makes it. The data of a run counts only when its pass file holds 1 and is
+# newer than every tracked file, as in the mutant campaign, so that it comes
+# from a run that passed on this tree. The report uses the data that make test
+# left and runs the other targets again. A sort group runs again through
+# test-sort, the target that judges it and leaves its pass file.
 COVERAGE_RUNS := $(foreach test,$(COMMON_TESTS) dbs_ram_asap7,common_$(test):test-common-$(test)) \
                  mem:test-mem sched:test-sched \
                  $(foreach test,$(CODE_TESTS),code_$(test):test-code) \
-                 $(foreach group,$(SORT_GROUPS),sort_g$(group):$(SORT_BUILD)/group$(group).log) \
+                 $(foreach group,$(SORT_GROUPS),sort_g$(group):test-sort) \
                  $(foreach test,$(TB_TESTS) $(TB_TESTS_TWO),top_$(test):$(TB_LOGS)/$(test).result)
 
 coverage: $(if $(filter test,$(MAKECMDGOALS)),test)
 	@mkdir -p $(COVERAGE_BUILD)
-	@rc=0; missing=$$(for run in $(COVERAGE_RUNS); do \
-	  [ -s $(COVERAGE_DAT)/$${run%%:*}.dat ] || echo $${run#*:}; done | sort -u); \
+	@rc=0; stale() { \
+	  newest=$$(git ls-files -z | xargs -0 stat -c '%.9Y %n' 2>/dev/null | sort -n | tail -n 1 | cut -d ' ' -f 2-) || true; \
+	  for run in $(COVERAGE_RUNS); do name=$${run%%:*}; \
+	    [ -s $(COVERAGE_DAT)/$$name.dat ] && [ "$$(cat $(PASSED)/$$name 2>/dev/null)" = 1 ] && \
+	    [ -n "$$newest" ] && [ $(PASSED)/$$name -nt "$$newest" ] || echo $$run; done; }; \
+	missing=$$(stale | cut -d : -f 2- | sort -u); \
 	if [ -n "$$missing" ]; then \
 	  echo "coverage: running" $$missing; \
 	  $(MAKE) --no-print-directory -k COVERAGE=1 $$missing || rc=$$?; \
 	fi; \
+	failed=$$(stale | cut -d : -f 1); \
+	if [ -n "$$failed" ]; then echo "coverage: no run that passed on this tree for" $$failed; rc=1; fi; \
 	python3 formal/coverage_report.py --build $(COVERAGE_BUILD) --dat $(COVERAGE_DAT) \
 	  --waivers formal/coverage_waivers.txt --minimum $(COVERAGE_MIN) \
 	  $(foreach run,$(COVERAGE_RUNS),$(firstword $(subst :, ,$(run)))) || rc=1; \
