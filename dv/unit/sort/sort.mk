@@ -56,7 +56,7 @@ test-sort: $(foreach group,$(filter $(SORT_GROUPS),$(SORT_FIRST)) $(SORT_GROUPS)
 	  fi; \
 	  if [ $$fail -eq 0 ]; then $(call pass_file,$(PASSED)/sort_g$$group); fi; \
 	done; \
-	grep -hE "^  cycles per block|^pass  time spread|^FAIL  time spread" $(SORT_BUILD)/group10.log || true; \
+	$(if $(filter 10,$(SORT_GROUPS)),grep -hE "^  cycles per block|^pass  time spread|^FAIL  time spread" $(SORT_BUILD)/group10.log || true;) \
 	echo "sort: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
