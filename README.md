@@ -89,10 +89,11 @@ With COVERAGE=1 every Verilator test build counts lines, branches and the cover
 points of the test plan (formal/dbs_cover_bind.sv), and every test run writes
 its own data file to build/coverage/dat. The top-level tests share one build,
 in which the second engine is clocked only for the tests that use it. make
-coverage merges the data with verilator_coverage, runs again only the tests
-whose data is missing, and fails below 90% of the lines or of the branches of
-rtl/, on a waiver without a reason (formal/coverage_waivers.txt) or on a cover
-point that was not hit.
+coverage merges the data with verilator_coverage. It takes a test's data only
+when the test passed with COVERAGE=1 after the last change of any tracked file,
+runs the other tests again, and fails on a test that still has no such run,
+below 90% of the lines or of the branches of rtl/, on a waiver without a
+reason (formal/coverage_waivers.txt) or on a cover point that was not hit.
 
 The long measurements are kept out of CI and run by their own targets, which
 are listed in the following table.
