@@ -152,15 +152,18 @@ stream for the same input and options, and decoded back to its input by the
 model's decoder. make test-top-perf and make test-throughput were run on this
 revision and gave the figures of the table. make test-sort-perf runs the sort
 engine alone, whose RTL has changed since its run only by the reset input of
-the RAM wrappers, which only their assertions read. The other top-level runs of
-1 MiB and more (make test-ratio-top, test-max-block and test-top-load) were
-made on earlier revisions, and the changes since then (the scheduler's result
-gate, the coding lane's result for a stop after an overflow, the rule that
-writes CODE_CYCLES only for a kept block, and the job queue's FATAL and address
-range rules) act only on a stop, an overflow, an error or an invalid
-descriptor, which those runs do not have. The long runs took 10 to 64
-CPU-minutes per make target, and make test-max-block uses about 1.6 GB per
-test.
+the RAM wrappers, which only their assertions read. make test-ratio-top and
+make test-top-load were run on this revision and gave the figures of the table
+again (25.5 and 20.1 CPU-minutes). make test-max-block was run on an earlier
+revision. The changes since then (the scheduler's result gate, the coding
+lane's result for a stop after an overflow, the rule that writes CODE_CYCLES
+only for a kept block, the job queue's FATAL and address range rules, the
+o_irq timing and the reset gate of the handshake outputs) act only on a stop,
+an overflow, an error, an invalid descriptor, the interrupt or a reset, which
+those runs do not have. The split of the read side into a core and its
+streams was proved equal to the single module by a Yosys equivalence check
+that is not part of the tree. The long runs took 10 to 64 CPU-minutes per make
+target, and make test-max-block uses about 1.6 GB per test.
 
 The transform time T(n, k) per input byte follows from specification section
 2.7. It is given in the following table, with the simulated sizes marked.
