@@ -299,3 +299,26 @@ is fixed leaves the table.
        by make formal (dbs_job_queue), which proves at ADDR_W = 40 that no
        descriptor fetch, completion write or job that runs reaches 2^40. The
        testbench's ring addresses are fixed.
+   * - K35
+     - The ten handshake outputs that are 0 from the first cycle of reset are
+       gated by i_rst_n in dbs_top, a path of one gate from an input to an
+       output that misses the port hold budgets of interface section 7 by
+       about 160 ps at the BC corner.
+     - The outputs must be 0 from the first cycle of reset, so the gate
+       cannot be registered. The top-level logic of dbs_top is not laid out,
+       so no run repairs or checks the path, and interface section 7 asks the
+       integrator to add its hold delay. The figure comes from the static
+       timer on the gate alone (an AND2x2 into 4 fF, -162.1 ps).
+   * - K36
+     - The connections between the units of dbs_top are timed at layout only
+       against each unit's port budgets. For setup the two budgets of a
+       connection give each side 1,946 ps, so a path through the output logic
+       of one unit and the input logic of the next can meet both and still
+       miss the period by up to 1,112 ps. For hold each side takes the whole
+       100 ps of allowed skew, about 115 ps more padding per connection than
+       one side would need.
+     - The whole of dbs_top is far past the cells that one layout run can
+       take. Setup between units is timed only by make synth of dbs_top,
+       with ideal clocks and no wires (+323.4 ps on an earlier revision).
+       Timing the routed units together, from an abstract of each and the
+       top-level logic, has not been built.
