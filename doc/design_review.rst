@@ -417,10 +417,10 @@ no fault in the rule by which the scheduler takes a unit's result.
 7. Port Hold Budget and Layout Flow
 ===================================
 
-Two faults were later found in the layout of the units. The minimum port delays
-of syn/constraint.sdc assumed a peer slower than interface section 7 allows,
-and make pnr could report an earlier run of a unit whose new run had failed.
-The cases are listed in the following table.
+The port constraints and the layout flow were reviewed in the same way, and the
+fix of the first finding was then reviewed again. The cases are listed in the
+following table. Where a status gives make pnr, it is that of the units laid
+out under the current budgets, which README.md lists.
 
 .. list-table:: Port hold budget and layout flow
    :header-rows: 1
@@ -437,19 +437,20 @@ The cases are listed in the following table.
        A DFFHQNx1 peer at the BC corner changes an input 32 to 60 ps after its
        own edge, which may lead the engine's by the 100 ps of skew that
        interface section 7 allows, and on an output it needs its hold time
-       (below 10 ps) plus that skew. The input hold checks were optimistic by
-       about 70 to 95 ps at zero skew and 170 to 195 ps at the allowed skew,
-       more than the BC hold WNS of any unit in the layout table of README.md
-       (+2.6 to +43.8 ps), and the output checks by up to 80 ps. Because
-       dbs_top is laid out unit by unit, these budgets were also the only hold
-       check of the connections between units.
+       plus that skew. The input hold checks were optimistic by about 70 to
+       95 ps at zero skew and 170 to 195 ps at the allowed skew, more than
+       the BC hold WNS of any unit laid out under them (+2.6 to +43.8 ps).
+       Because dbs_top is laid out unit by unit, these budgets were also the
+       only hold check of the connections between units.
      - Critical
-     - The minimum input delay is -70 ps and the minimum output delay -110 ps,
-       relative to one register clock pin of the unit (syn/constraint.sdc).
-       Interface section 7 gives the same figures.
-     - make pnr and make pnr-report, hold WNS of every unit at the WC and BC
-       corners
-     - Not yet run
+     - The minimum input delay is -80 ps and the minimum output delay
+       -120 ps, relative to one register clock pin of the unit, as interface
+       section 7 states. The hold repair may add buffers up to the unit's
+       whole cell count (syn/pnr_hold.tcl), and dies are sized at 25 %
+       utilization to hold them.
+     - make pnr and make pnr-report, hold WNS and TNS of every unit at the WC
+       and BC corners
+     - Run, passes on the units listed in README.md, others not yet run
    * - P2
      - make pnr did not clear a unit's work folder, and a failed finish step
        only printed a line. The target took the exit status of make
@@ -459,6 +460,49 @@ The cases are listed in the following table.
      - Major
      - make pnr removes the logs, objects, reports and results of each unit
        before its run and fails when the flow or the corner step of any unit
-       fails. make pnr-pins removes them too.
-     - The exit status of make pnr on a unit whose flow fails
-     - Not yet run
+       fails.
+     - make pnr, in which dbs_job_queue failed global routing at 40 %
+       utilization
+     - Run in part. The failed unit was reported and its report was absent,
+       but the run was stopped before its end, so the exit status of the
+       target was not seen
+   * - P3
+     - A DHLx1 latch peer with no route reaches an input 77.2 ps before the
+       edge at the allowed skew, past a first fix of -70 ps.
+     - Minor
+     - -80 ps, which also covers a peer clock transition of 0 ps.
+     - As P1
+     - As P1
+   * - P4
+     - The hold time of the library's flip-flops at BC is 11.5 to 20.1 ps at
+       clock transitions of 20 to 80 ps, past the 10 ps of a first fix of
+       -110 ps.
+     - Minor
+     - -120 ps, with interface section 7 giving the 80 ps transition.
+     - As P1
+     - As P1
+   * - P5
+     - The ten handshake outputs are gated by i_rst_n in dbs_top. An AND2x2
+       from i_rst_n into 4 fF misses the budgets by 162.1 ps at BC, and no
+       laid out unit holds the gate.
+     - Major
+     - None in the RTL, because the outputs must be 0 from the first cycle of
+       reset. Interface section 7 asks the integrator to add the hold delay.
+     - Static timer (sta) on a netlist of the gate alone
+     - Open, known issue K35
+   * - P6
+     - Two connected units each allow 1,946 ps on their side of a connection,
+       so a path through the output logic of one and the input logic of the
+       other can meet both budgets and miss the period by up to 1,112 ps.
+     - Major
+     - None yet. Only make synth of dbs_top times these paths, with ideal
+       clocks and no wires.
+     - make synth
+     - Open, known issue K36
+   * - P7
+     - make pnr-pins cleared the same folders as make pnr, so a pin check
+       after a layout removed its routed results.
+     - Minor
+     - make pnr-pins has work folders of its own (build/pnr-pins).
+     - make pnr-pins
+     - Not run since the fix
