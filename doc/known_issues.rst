@@ -71,55 +71,59 @@ is fixed leaves the table.
        M02, M21 and M24 left the table when their lines were removed, and M31
        to M33 were drawn in their place.
    * - K4
-     - make pnr has no routed result for dbs_scatter_lane after two attempts.
+     - Under the port budgets of interface section 7, make pnr has no clean
+       result for dbs_mem_read_core after two attempts and none for
+       dbs_scatter_lane, and dbs_sort_ctrl, dbs_stream_writer and dbs_mem_write
+       have not been laid out under them.
        The logic between the parts of the memory master and of the coding
        lane is not laid out, and paths between parts are timed only against
-       each part's port delays.
-     - The first attempt at dbs_scatter_lane stopped in clock tree synthesis.
-       Its 76 macros (8.4 by 33.6 um) were packed edge to edge by the macro
-       placer, detailed placement moved the clock buffers of the inner macros
-       up to 74 um away, the macro clocks arrived up to 460 ps after the
-       registers' at the BC corner, and hold repair reached its buffer limit
-       after 8,429 buffers at a worst hold slack of -394.6 ps. The second
-       attempt gives the lane 5 um halos left and right with a 1 um placement
-       blockage, which leaves 8 um channels between the macro columns, on a
-       die sized at 30% utilization. Its clock buffers moved at most 8.8 um,
-       the worst hold slack before repair was -189.2 ps, and 11,139 hold
-       buffers brought it to +20 ps. Global routing had no overflow, 1,110
-       more hold buffers were placed after it, and on estimated parasitics
-       the worst WC setup slack was +0.2 ps, with 14 clock buffer inputs over
-       their slew limit (up to 606 ps against 320 ps). Detailed routing was
-       then killed by the machine's out-of-memory handler at 30% of its first
-       iteration (3,706 violations, 21.9 GB on a 23 GB machine), the point
-       at which an earlier run of the same attempt had also stopped. The
-       router keeps the DRC data of up to 1,024 finished 4 um windows at
-       once, about 19 MB each on this die, most of it the M1 to M2 rail vias
-       that the platform's grid places every 36 nm. syn/config.mk now places
-       them every 0.54 um for the units whose dies fill that batch, and
-       dbs_mem_read_core routed with it at a peak of 6.2 GB, but the scatter
-       lane has not been run with it. That is its best figure.
+       each part's port budgets (K36).
+     - The first attempt at dbs_mem_read_core routed with every check met but
+       BC hold, at -8.8 ps (TNS -16.2 ps), on register to macro write data of
+       the read buffer. The macros' clock arrives about 100 ps after the
+       registers', and the routed parasitics took up to 29 ps from paths that
+       the repair had left at +20 ps on estimated parasitics. Its WC setup
+       slack was +18.3 ps, on the macros' read addresses. The second attempt
+       aimed the repair at 40 ps above zero, placed 7,220 hold buffers in the
+       130 um die at clock tree synthesis, and then detailed placement could
+       not place six of them. That attempt's setting is not kept, so
+       syn/config.mk gives the first attempt's result. A larger die with the
+       40 ps margin is the next step.
+
+       dbs_scatter_lane has not been run under these budgets. Its two
+       attempts under the earlier budget (130 ps on inputs, -30 ps on
+       outputs) both failed. In the first, its 76 macros (8.4 by 33.6 um)
+       were packed edge to edge, the macro clocks arrived up to 460 ps after
+       the registers' at the BC corner, and hold repair reached the flow's
+       buffer limit after 8,429 buffers at -394.6 ps. syn/pnr_hold.tcl now
+       lifts that limit. The second gives the lane 5 um halos left and right
+       with a 1 um placement blockage, on a die sized at 30% utilization. It
+       repaired hold from -189.2 to +20 ps with 11,139 buffers, passed global
+       routing with no overflow, 1,110 more hold buffers and a WC setup slack
+       of +0.2 ps on estimated parasitics, with 14 clock buffer inputs over
+       their slew limit (up to 606 ps against 320 ps), and was then killed by
+       the machine's out-of-memory handler at 30% of the first detailed
+       routing iteration (21.9 GB on a 23 GB machine). Most of that memory is
+       the M1 to M2 rail vias of the platform's grid, which syn/config.mk now
+       places every 0.54 um on the lane, as on dbs_mem_write (12.4 GB peak)
+       and dbs_mem_read_core (7.0 GB).
+
+       The hold buffers of the port budgets are placed after the die is
+       sized, and they add 2 to 100% to the cells of a unit, most where the
+       ports are many against the logic (5,656 buffers in the 1-slot read
+       stream). With dies sized at 40% utilization, dbs_job_queue reached 59%
+       after clock tree synthesis and its global routing overflowed on 73
+       edges, so the default is now 25%. The units laid out under the earlier
+       budget met every check, and README.md gives those results for the
+       units that have not been laid out again.
 
        dbs_mem_master laid out whole (92,925 cells) stopped in global routing
-       with 231 overflowing edges, all among its 8,073 port pins. Its parts
-       therefore have dies sized for their pins, placed at least 4 tracks
-       apart, and dbs_mem_read is laid out as dbs_mem_read_core (9,614 cells
-       and 16 macros in synthesis) and dbs_mem_read_stream at its slot counts
-       5, 2 and 1 (5,533, 5,357 and 5,209 cells). The first attempt at
-       dbs_mem_write was killed for memory in the second detailed routing
-       iteration, at 24.3 GB, and its second attempt, with the sparse rail
-       vias, routed at a peak of 12.4 GB and met every check under the port
-       hold budget that design review P1 replaced.
-
-       Without a hold margin in the flow's repair, dbs_sort_ctrl missed hold
-       at the BC corner by 4.4 ps (TNS -39.0 ps), on register to macro
-       write-data paths of its bucket RAM. With the margin of 20 ps
-       (HOLD_SLACK_MARGIN), now the default of syn/config.mk, its second
-       attempt met every check under the earlier budget. dbs_sort_histogram
-       and dbs_key_former were laid out before the margin was set. On eight
-       cores shared with simulation, the flow steps took 5 to 6 minutes for
-       each read stream, 4 for dbs_csr, 8 for dbs_job_queue, 13 for
-       dbs_range_coder, 15 for dbs_mem_read_core, 18 for dbs_code_packer, 19
-       for dbs_block_sched and 41 for dbs_mem_write.
+       with 231 overflowing edges among its 8,073 port pins, so its parts have
+       dies sized for their pins. On eight cores shared with simulation, the
+       flow steps under the current budgets took 2 minutes for
+       dbs_sort_histogram, 5 for dbs_csr, 8 to 14 for each read stream, 10 to
+       14 for dbs_job_queue, dbs_key_former, dbs_range_coder and dbs_mtf_rle,
+       and 22 for dbs_code_packer, at peaks of 2.3 to 8.7 GB.
    * - K5
      - Pin polarity and hold behaviour of the ASAP7 fakeram and fakeregfile
        macros are assumed (active-high enables, write mask 1 writes, output

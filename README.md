@@ -143,7 +143,7 @@ target that measured it. Every target is the requirements' figure.
 | Decisions per input byte on the generated text, order 4 | none | 2.26 | `make ratio` |
 | Worst setup slack of dbs_top in synthesis, slow corner | 2,780 ps clock | +323.4 ps, 0 of 125,983 endpoints failing, on the revision before the settling streams of the scheduler, and +835.5 ps for dbs_block_sched alone on this revision | `make synth`, `make synth SYNTH_TOP=dbs_block_sched` |
 | Mutant table of 32 rows | every row killed, proved equivalent or waived (at most two) | 27 killed, 3 proved equivalent with eqy, 2 proved equivalent by miters, none waived | `make mutants` |
-| CI run on a clean clone, eight cores | at most 30 minutes and 90 CPU-minutes | 11.3 minutes and 51.4 CPU-minutes on eight cores (AMD EPYC at 2.4 GHz) beside a layout run on six threads, lint, test and elab in 6.9 minutes against the aim of 10. The previous revision took 98.8 CPU-minutes on an eight-core Xeon at 2.0 GHz, so a slower machine can pass 90 | `.ci/run` |
+| CI run on a clean clone, eight cores | at most 30 minutes and 90 CPU-minutes | 10.1 minutes and 53.2 CPU-minutes on eight cores beside a layout run on six threads, lint, test and elab in 6.7 minutes against the aim of 10. An earlier revision took 98.8 CPU-minutes on an eight-core Xeon at 2.0 GHz, so a slower machine can pass 90 | `.ci/run` |
 | Line and branch coverage of rtl/, unit and top-level tests | at least 90% each, every cover point of the test plan hit | 99.1% of lines (680 of 686), 99.1% of branches (1,021 of 1,030), 10 of 10 cover points | `make coverage` |
 
 The compressed size is checked at the top level as well as on the model. Every
@@ -207,43 +207,58 @@ synthesized on its own. Paths that cross between parts are timed only against
 the port delays of each part.
 
 Every port has a minimum and a maximum delay, given relative to the clock at
-one register of the unit, so that a peer on the same clock tree launches with
-the unit's own insertion delay (doc/interface.rst section 7). `make
-pnr-report` prints cells, area, setup and hold WNS and TNS at the WC and BC
-corners, DRC count and unrouted nets per unit, and fails on a missing report,
-a DRC, an unrouted net or a negative slack. The units laid out so far are
-given in the following table (slacks in ps at 2,780 ps, cells after layout).
+one register of the unit (doc/interface.rst section 7). The minimum delays,
+-80 ps on an input and -120 ps on an output, are those of a register peer
+whose clock is up to 100 ps from the engine's, and because the units are laid
+out one at a time they are also the hold budgets of the connections between
+units. Most port paths therefore need about 100 ps of hold delay at the BC
+corner. The repair adds it as buffers without the flow's limit of 20% of the
+cells (syn/pnr_hold.tcl), on dies sized at 25% utilization. `make pnr` clears
+the earlier results of each unit before its run and fails when the flow of any
+unit fails. `make pnr-report` prints cells, area, setup and hold WNS and TNS
+at the WC and BC corners, DRC count and unrouted nets per unit, and fails on a
+missing report, a DRC, an unrouted net or a negative slack. The units laid out
+under these budgets are given in the following table (slacks in ps at 2,780
+ps, cells after layout, hold buffers placed by the repair).
+
+| Unit | Cells | Hold buffers | Area with macros (um2) | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | DRC | Unrouted |
+|---|---|---|---|---|---|---|---|---|---|
+| dbs_csr | 6,126 | 2,439 | 605.0 | +548.5 / 0 | +109.9 / 0 | +856.1 / 0 | +13.5 / 0 | 0 | 0 |
+| dbs_job_queue | 16,694 | 6,611 | 1,787.2 | +220.2 / 0 | +95.2 / 0 | +702.2 / 0 | +11.8 / 0 | 0 | 0 |
+| dbs_mem_read_stream_slots5 | 11,936 | 5,709 | 1,244.5 | +405.1 / 0 | +103.3 / 0 | +789.4 / 0 | +13.1 / 0 | 0 | 0 |
+| dbs_mem_read_stream_slots2 | 11,822 | 5,741 | 1,224.2 | +451.8 / 0 | +105.1 / 0 | +812.6 / 0 | +13.2 / 0 | 0 | 0 |
+| dbs_mem_read_stream_slots1 | 11,600 | 5,656 | 1,205.4 | +464.4 / 0 | +104.0 / 0 | +818.5 / 0 | +16.1 / 0 | 0 | 0 |
+| dbs_sort_histogram | 1,251 and 2 macros | 239 | 655.5 | +1,328.5 / 0 | +76.2 / 0 | +1,635.6 / 0 | +15.3 / 0 | 0 | 0 |
+| dbs_key_former | 13,662 | 5,139 | 1,454.7 | +371.0 / 0 | +90.9 / 0 | +770.3 / 0 | +7.9 / 0 | 0 | 0 |
+| dbs_mtf_rle | 14,907 | 272 | 2,225.8 | +589.6 / 0 | +91.0 / 0 | +874.6 / 0 | +19.0 / 0 | 0 | 0 |
+| dbs_range_coder | 11,633 | 372 | 1,584.8 | +424.2 / 0 | +97.3 / 0 | +791.2 / 0 | +16.3 / 0 | 0 | 0 |
+| dbs_code_packer | 21,535 | 3,241 | 2,689.2 | +317.2 / 0 | +92.2 / 0 | +745.7 / 0 | +8.8 / 0 | 0 | 0 |
+| dbs_block_sched | 39,137 | 12,926 | 4,613.9 | +266.8 / 0 | +57.1 / 0 | +713.8 / 0 | +7.1 / 0 | 0 | 0 |
+
+The rows were produced on this revision's RTL, constraints and layout settings
+by three calls of `make pnr`, one after the other and each stopped after its
+last unit in the table, and printed together by `make pnr-report`. dbs_mem_read_core routed with every check met but BC hold,
+at -8.8 ps (TNS -16.2 ps) on register to macro write data of its read buffer,
+and a second attempt with a hold margin of 40 ps did not pass detailed
+placement (doc/known_issues.rst K4). Its first attempt is its best figure.
+dbs_sort_ctrl, dbs_stream_writer, dbs_mem_write and dbs_scatter_lane have not
+been laid out under the current budgets.
+
+The units without a clean layout under the current budgets are given in the
+following table with their last layouts, which were made under the earlier
+budget of 130 ps on an input and -30 ps on an output, with the hold margin of
+20 ps (HOLD_SLACK_MARGIN in syn/config.mk), and with dies sized at 40%
+utilization where syn/config.mk does not fix them.
+These rows met every check, but their hold figures do not hold against the
+current budgets, so they are no sign-off. Their RTL has not changed since but
+for the reset input of the RAM wrappers, which only assertions read.
 
 | Unit | Cells | Area with macros (um2) | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|
-| dbs_csr | 3,601 | 423.4 | +861.0 / 0 | +104.1 / 0 | +994.3 / 0 | +33.9 / 0 | 0 | 0 |
-| dbs_job_queue | 9,908 | 1,300.0 | +430.3 / 0 | +95.9 / 0 | +804.0 / 0 | +34.3 / 0 | 0 | 0 |
-| dbs_block_sched | 25,641 | 3,648.7 | +639.9 / 0 | +63.1 / 0 | +886.5 / 0 | +28.0 / 0 | 0 | 0 |
 | dbs_mem_read_core | 14,706 and 16 macros | 6,047.3 | +398.1 / 0 | +100.0 / 0 | +764.6 / 0 | +30.3 / 0 | 0 | 0 |
-| dbs_mem_read_stream_slots5 | 6,227 | 828.3 | +944.6 / 0 | +98.7 / 0 | +1,035.1 / 0 | +33.3 / 0 | 0 | 0 |
-| dbs_mem_read_stream_slots2 | 6,081 | 805.7 | +947.2 / 0 | +98.2 / 0 | +1,034.1 / 0 | +33.4 / 0 | 0 | 0 |
-| dbs_mem_read_stream_slots1 | 5,944 | 793.0 | +864.2 / 0 | +97.8 / 0 | +1,000.4 / 0 | +36.8 / 0 | 0 | 0 |
 | dbs_mem_write | 36,510 | 4,388.8 | +339.5 / 0 | +97.4 / 0 | +736.8 / 0 | +30.5 / 0 | 0 | 0 |
-| dbs_sort_histogram | 917 and 2 macros | 633.9 | +1,583.6 / 0 | +74.9 / 0 | +1,659.5 / 0 | +18.8 / 0 | 0 | 0 |
-| dbs_key_former | 8,358 | 1,070.4 | +538.3 / 0 | +80.4 / 0 | +855.9 / 0 | +31.8 / 0 | 0 | 0 |
 | dbs_sort_ctrl | 15,953 and 2 macros | 2,745.9 | +960.8 / 0 | +51.6 / 0 | +1,491.1 / 0 | +2.6 / 0 | 0 | 0 |
 | dbs_stream_writer | 25,052 | 3,330.1 | +721.3 / 0 | +101.8 / 0 | +936.3 / 0 | +39.1 / 0 | 0 | 0 |
-| dbs_mtf_rle | 14,259 | 2,195.3 | +1,019.2 / 0 | +91.6 / 0 | +1,070.3 / 0 | +38.4 / 0 | 0 | 0 |
-| dbs_range_coder | 10,927 | 1,550.7 | +881.5 / 0 | +94.4 / 0 | +1,007.0 / 0 | +43.8 / 0 | 0 | 0 |
-| dbs_code_packer | 18,031 | 2,441.7 | +848.8 / 0 | +97.2 / 0 | +994.2 / 0 | +36.8 / 0 | 0 | 0 |
-
-The rows were produced by `make pnr` and `make pnr-report`. The three read
-streams, dbs_mem_read_core, dbs_mem_write, dbs_csr, dbs_job_queue and
-dbs_block_sched were laid out on this revision. dbs_range_coder and
-dbs_code_packer were laid out from a revision whose RTL and layout settings of
-those two units are the ones of this revision. dbs_sort_ctrl, dbs_stream_writer
-and dbs_mtf_rle were laid out on earlier revisions, with the hold repair margin of 20 ps
-(HOLD_SLACK_MARGIN in syn/config.mk), and their RTL has not changed since but
-for the reset input of the RAM wrappers, which only assertions read.
-dbs_sort_histogram and dbs_key_former were laid out before that margin was
-set, as `make pnr HOLD_SLACK_MARGIN=0` lays them out, and their RTL has not
-changed since but for the same reset input in dbs_sort_histogram, which leaves
-its netlist the same.
 
 Detailed routing keeps the DRC data of up to 1,024 finished windows of 4 um at
 once, and most of it is the M1 to M2 rail vias, which the platform's grid
@@ -251,20 +266,14 @@ places on every 36 nm of the rail overlap. On a die past about 125 um a side
 this took the router past the 23 GB of the machine. The units with such dies
 (dbs_scatter_lane, dbs_mem_write and dbs_mem_read_core) therefore use the
 platform's grid with those vias placed every 0.54 um (syn/config.mk). With it
-dbs_mem_read_core routed at a peak of 6.2 GB and dbs_mem_write at 12.4 GB,
-after the first attempt at dbs_mem_write had been stopped by the machine's
-out-of-memory handler at 24.3 GB. IR drop is not analysed for any unit.
+dbs_mem_read_core routed at a peak of 7.0 GB and dbs_mem_write at 12.4 GB
+under the earlier budget. IR drop is not analysed for any unit.
 
-dbs_scatter_lane has no routed result after two attempts (doc/known_issues.rst
-K4). The first failed in clock tree synthesis, because its 76 macros were
-packed edge to edge and hold repair reached its buffer limit against a macro
-clock skew of up to 460 ps. The second leaves 8 um channels between the macro
-columns. It passed clock tree synthesis, with the hold slack repaired from
--189.2 to +20 ps by 11,139 buffers, and global routing with no overflow, 1,110
-more hold buffers and a worst WC setup slack of +0.2 ps on estimated
-parasitics, with 14 clock buffer inputs over their slew limit (up to 606 ps
-against 320 ps). Detailed routing then ran out of memory at 21.9 GB in its
-first iteration. The sparse rail vias above have not yet been tried on it.
+dbs_scatter_lane has no routed result. Its two attempts, both under the
+earlier budget, failed in clock tree synthesis, at the flow's hold buffer limit
+that syn/pnr_hold.tcl now lifts, and in detailed routing, out of memory at
+21.9 GB before the sparse rail vias were set for it (doc/known_issues.rst K4).
+It has not been run since.
 
 The netlist checks of the release are given in the following table. Both were
 run on an earlier revision and not repeated on this one, because each needs a
