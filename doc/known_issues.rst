@@ -73,8 +73,8 @@ is fixed leaves the table.
    * - K4
      - Under the port budgets of interface section 7, make pnr has no clean
        result for dbs_mem_read_core after two attempts and none for
-       dbs_scatter_lane, and dbs_sort_ctrl, dbs_stream_writer and dbs_mem_write
-       have not been laid out under them.
+       dbs_scatter_lane, and dbs_stream_writer and dbs_mem_write have not
+       been laid out under them.
        The logic between the parts of the memory master and of the coding
        lane is not laid out, and paths between parts are timed only against
        each part's port budgets (K36).
@@ -123,7 +123,8 @@ is fixed leaves the table.
        flow steps under the current budgets took 2 minutes for
        dbs_sort_histogram, 5 for dbs_csr, 8 to 14 for each read stream, 10 to
        14 for dbs_job_queue, dbs_key_former, dbs_range_coder and dbs_mtf_rle,
-       and 22 for dbs_code_packer, at peaks of 2.3 to 8.7 GB.
+       and 22 for dbs_code_packer, at peaks of 2.3 to 8.7 GB. dbs_block_sched
+       and dbs_sort_ctrl took about 30 and 22 minutes of wall time.
    * - K5
      - Pin polarity and hold behaviour of the ASAP7 fakeram and fakeregfile
        macros are assumed (active-high enables, write mask 1 writes, output

@@ -234,6 +234,7 @@ ps, cells after layout, hold buffers placed by the repair).
 | dbs_range_coder | 11,633 | 372 | 1,584.8 | +424.2 / 0 | +97.3 / 0 | +791.2 / 0 | +16.3 / 0 | 0 | 0 |
 | dbs_code_packer | 21,535 | 3,241 | 2,689.2 | +317.2 / 0 | +92.2 / 0 | +745.7 / 0 | +8.8 / 0 | 0 | 0 |
 | dbs_block_sched | 39,137 | 12,926 | 4,613.9 | +266.8 / 0 | +57.1 / 0 | +713.8 / 0 | +7.1 / 0 | 0 | 0 |
+| dbs_sort_ctrl | 24,809 and 2 macros | 8,428 | 3,371.7 | +758.1 / 0 | +63.3 / 0 | +1,406.9 / 0 | +4.1 / 0 | 0 | 0 |
 
 The rows were produced on this revision's RTL, constraints and layout settings
 by three calls of `make pnr`, one after the other and each stopped after its
@@ -241,8 +242,8 @@ last unit in the table, and printed together by `make pnr-report`. dbs_mem_read_
 at -8.8 ps (TNS -16.2 ps) on register to macro write data of its read buffer,
 and a second attempt with a hold margin of 40 ps did not pass detailed
 placement (doc/known_issues.rst K4). Its first attempt is its best figure.
-dbs_sort_ctrl, dbs_stream_writer, dbs_mem_write and dbs_scatter_lane have not
-been laid out under the current budgets.
+dbs_stream_writer, dbs_mem_write and dbs_scatter_lane have not been laid out
+under the current budgets.
 
 The units without a clean layout under the current budgets are given in the
 following table with their last layouts, which were made under the earlier
@@ -257,7 +258,6 @@ for the reset input of the RAM wrappers, which only assertions read.
 |---|---|---|---|---|---|---|---|---|
 | dbs_mem_read_core | 14,706 and 16 macros | 6,047.3 | +398.1 / 0 | +100.0 / 0 | +764.6 / 0 | +30.3 / 0 | 0 | 0 |
 | dbs_mem_write | 36,510 | 4,388.8 | +339.5 / 0 | +97.4 / 0 | +736.8 / 0 | +30.5 / 0 | 0 | 0 |
-| dbs_sort_ctrl | 15,953 and 2 macros | 2,745.9 | +960.8 / 0 | +51.6 / 0 | +1,491.1 / 0 | +2.6 / 0 | 0 | 0 |
 | dbs_stream_writer | 25,052 | 3,330.1 | +721.3 / 0 | +101.8 / 0 | +936.3 / 0 | +39.1 / 0 | 0 | 0 |
 
 Detailed routing keeps the DRC data of up to 1,024 finished windows of 4 um at
