@@ -126,8 +126,9 @@ COVERAGE_RUNS := $(foreach test,$(COMMON_TESTS) dbs_ram_asap7,common_$(test):tes
 
 coverage: $(if $(filter test,$(MAKECMDGOALS)),test)
 	@mkdir -p $(COVERAGE_BUILD)
-	@rc=0; stale() { \
-	  newest=$$(git ls-files -z | xargs -0 stat -c '%.9Y %n' 2>/dev/null | sort -n | tail -n 1 | cut -d ' ' -f 2-) || true; \
+	@rc=0; \
+	newest=$$(git ls-files -z | xargs -0 stat -c '%.9Y %n' 2>/dev/null | sort -n | tail -n 1 | cut -d ' ' -f 2-) || true; \
+	stale() { \
 	  for run in $(COVERAGE_RUNS); do name=$${run%%:*}; \
 	    [ -s $(COVERAGE_DAT)/$$name.dat ] && [ "$$(cat $(PASSED)/$$name 2>/dev/null)" = 1 ] && \
 	    [ -n "$$newest" ] && [ $(PASSED)/$$name -nt "$$newest" ] || echo $$run; done; }; \
