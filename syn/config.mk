@@ -79,7 +79,7 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-# The hold buffers of the port budgets come after the die is sized and add 50
+# The hold buffers of the port budgets come after the die is sized and add up
 # to 100 % to the cells of synthesis. dbs_job_queue grew from 9,908 to 16,343
 # cells, 59 % of a die sized at 40 %, and its global routing overflowed.
 export CORE_UTILIZATION    ?= 25
