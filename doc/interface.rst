@@ -463,12 +463,12 @@ destination.
 
 A job's completion is due once every write of the job has its response and the
 engine has taken the results of the units that worked on it, a few cycles after
-the last write response. An abort that arrives before that gives ABORTED, and
-one that arrives later is ignored, so the host reads either ABORTED or the
-job's own status, never a mix. An error response that arrives for an aborted
-job does not change its status. The bytes of ABORT without a write strobe keep
-the index of the previous ABORT write, and a write without any strobe aborts
-nothing.
+the last write response. An abort that arrives before that gives ABORTED,
+unless another cause has already stopped the job, and one that arrives later is
+ignored, so the host reads either ABORTED or the job's own status, never a mix.
+An error response that arrives for an aborted job does not change its status.
+The bytes of ABORT without a write strobe keep the index of the previous ABORT
+write, and a write without any strobe aborts nothing.
 
 6. Reset
 ========

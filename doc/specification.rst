@@ -515,7 +515,8 @@ more makes the job INVALID. The descriptor's addresses enter the sums with all
 64 bits of their fields. Note that a sum of exactly 2^ADDR_W is refused,
 although the last byte of such a range could be addressed. A job that meets a
 cause of INVALID completes INVALID whatever its capacity, because it does not
-run.
+run, unless it is aborted before it enters the engine (interface document,
+section 5).
 
 A job that ends with a status other than OK stops at once. Its units issue no
 more requests, the engine waits until no transaction of the job is in flight,
