@@ -79,9 +79,10 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-# The hold buffers of the port budgets come after the die is sized and add 2
-# to 108 % to the cells of synthesis. dbs_job_queue grew from 9,908 to 16,343
-# cells, 59 % of a die sized at 40 %, and its global routing overflowed.
+# The hold buffers of the port budgets come after the die is sized, and
+# README.md (Physical design) gives how many they add to the cells of
+# synthesis. dbs_job_queue grew from 9,908 to 16,343 cells, 59 % of a die sized
+# at 40 %, and its global routing overflowed.
 export CORE_UTILIZATION    ?= 25
 export PLACE_DENSITY       ?= 0.55
 export MACRO_PLACE_HALO     = 2 2
@@ -173,8 +174,8 @@ endif
 # side the batch is full, and the scatter lane and dbs_mem_write ran out of
 # memory at 21.9 and 24.3 GB. The units with such dies use the platform's own
 # grid file with those vias placed every 0.54 um, written into the unit's work
-# folder each time the flow reads this file. With it dbs_mem_read_core routed
-# at a peak of 7.1 GB, dbs_mem_write at 14.9 GB and the scatter lane at 19.2 GB.
+# folder each time the flow reads this file. README.md (Physical design) gives
+# the peak memory of these units with it.
 DBS_SPARSE_RAIL_UNITS := dbs_scatter_lane dbs_mem_write dbs_mem_read_core
 DBS_PLATFORM_PDN      := $(FLOW_HOME)/platforms/asap7/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl
 ifneq ($(filter $(DESIGN_NAME),$(DBS_SPARSE_RAIL_UNITS)),)
