@@ -281,6 +281,11 @@ report, after its last beat, and the response field of ERR_INFO is taken from
 its first error beat. ERR_INDEX is not defined when ERR_INFO bit 3 is set,
 because a ring access belongs to no job.
 
+An error response reaches the ERR registers, and an error response on a ring
+stream reaches FATAL, no later than the cycle in which IDLE rises. A read
+accepted in a cycle in which IDLE is 1 therefore finds the ERR registers and
+FATAL written for every error response that the engine has taken.
+
 SORT_CYCLES is written when a block's sort ends with its result, and
 CODE_CYCLES when all four coding lanes of a block have returned their
 substreams and the coded block fits its space (its header and all four
