@@ -24,7 +24,7 @@ TB_TESTS      ?= smoke reviewer \
                  stream_capacity stream_stop stream_sweep stream_code_limit \
                  error_next_sort reset_open_access copy_slot_free \
                  axi_interleave axil_corners rule_checks addr_top desc_random \
-                 idle_error_order
+                 idle_error_order idle_post
 TB_TESTS_TWO  ?= two_inst throughput_two
 # The longest runs, which start first under make -j
 TB_FIRST      := timing_spread two_inst random_jobs patterns many_small_after_large slot_reuse \
@@ -47,7 +47,7 @@ TB_DEPS       := $(TB_SV) $(TB_C) dv/tb/tests/tb_tests.svh dv/tb/tests/tb_review
                  dv/tb/tests/tb_stream_tests.svh dv/tb/tests/tb_audit_tests.svh \
                  dv/tb/tests/tb_axi_tests.svh dv/tb/tests/tb_rule_tests.svh \
                  dv/tb/tests/tb_addr_tests.svh dv/tb/tests/tb_desc_tests.svh \
-                 dv/tb/tests/tb_idle_tests.svh \
+                 dv/tb/tests/tb_idle_tests.svh dv/tb/tests/tb_idle_post_tests.svh \
                  dv/model/dbs_model_dpi.svh dv/bfm/dbs_axi_mem.h \
                  dv/model/dbs_model.h dv/model/dbs_gen.h formal/dbs_cover_bind.sv \
                  $(wildcard rtl/*/*.sv rtl/*/*/*.sv) $(wildcard $(TB_RTL_F)) $(COVERAGE_FLAG)

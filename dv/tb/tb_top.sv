@@ -1349,6 +1349,7 @@ module tb_top;
   `include "tb_addr_tests.svh"
   `include "tb_desc_tests.svh"
   `include "tb_idle_tests.svh"
+  `include "tb_idle_post_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1393,7 +1394,8 @@ module tb_top;
         known_load_test(test_name) || known_status_test(test_name) ||
         known_stream_test(test_name) || known_audit_test(test_name) ||
         known_axi_test(test_name) || known_rule_test(test_name) || known_addr_test(test_name) ||
-        known_desc_test(test_name) || known_idle_test(test_name);
+        known_desc_test(test_name) || known_idle_test(test_name) ||
+        known_idle_post_test(test_name);
     if (!known) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
