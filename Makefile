@@ -150,7 +150,7 @@ test-top-quick:
 # COVERAGE=1 and share the object cache of make test. MUTANT_JOBS rows run at
 # once (default JOBS), each with a wall-clock limit of MUTANT_TIMEOUT seconds
 # (default 1200).
-MUTANT_UNITS ?= common mem sort code sched queue
+MUTANT_UNITS ?= common mem sort code sched queue top
 MUTANT_JOBS  ?= $(JOBS)
 
 mutants:

@@ -20,7 +20,7 @@ is fixed leaves the table.
      - Item
      - Reason or state
    * - K3
-     - Of the 32 mutants of the table, M29, M32 and M33 are equivalent and
+     - Of the 33 mutants of the table, M29, M32 and M33 are equivalent and
        proved so with eqy, and M16 and M10 are proved equivalent by miters
        (make mutants). No row is waived.
      - M16 changes the reset value of first_r in dbs_mem_read_stream, which eqy

@@ -364,7 +364,7 @@ wait
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
-results=$(cat "$root"/M*.result 2>/dev/null)
+results=$(cat "$root"/*.result 2>/dev/null | grep -v "^base-")
 bases=$(cat "$root"/base-*.result 2>/dev/null)
 count() { grep -cP "^\S+\t\S+\t$1\t" <<<"$results"; }
 done_rows=$(grep -c . <<<"$results")

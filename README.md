@@ -142,7 +142,7 @@ target that measured it. Every target is the requirements' figure.
 | One 16 MiB block of generated text at order 2, top level | transform time equal to T(n, k) | SORT_CYCLES 9,456,769 = T(n, k), job 30,421,440 cycles against a bound of 30,422,610, stream of 5,947,369 bytes equal to the model's | `make test-max-block` (max_block) |
 | Decisions per input byte on the generated text, order 4 | none | 2.26 | `make ratio` |
 | Worst setup slack of dbs_top in synthesis, slow corner | 2,780 ps clock | +323.4 ps, 0 of 125,983 endpoints failing, on the revision before the settling streams of the scheduler, and +835.5 ps for dbs_block_sched alone on this revision | `make synth`, `make synth SYNTH_TOP=dbs_block_sched` |
-| Mutant table of 32 rows | every row killed, proved equivalent or waived (at most two) | 27 killed, 3 proved equivalent with eqy, 2 proved equivalent by miters, none waived | `make mutants` |
+| Mutant table of 32 drawn rows and one fault of the top level (F01) | every row killed, proved equivalent or waived (at most two) | 28 killed, 3 proved equivalent with eqy, 2 proved equivalent by miters, none waived | `make mutants` |
 | CI run on a clean clone, eight cores | at most 30 minutes and 90 CPU-minutes | 16.3 minutes and 85.4 CPU-minutes on eight cores beside a layout run on six threads in its clock tree synthesis and global routing, lint, test and elab in 10.4 minutes against the aim of 10. An earlier revision took 98.8 CPU-minutes on an eight-core Xeon at 2.0 GHz, so a slower machine can pass 90 | `.ci/run` |
 | Line and branch coverage of rtl/, unit and top-level tests | at least 90% each, every cover point of the test plan hit | 99.1% of lines (680 of 686), 99.1% of branches (1,021 of 1,030), 10 of 10 cover points | `make coverage` |
 
