@@ -331,9 +331,9 @@ while IFS=$'\t' read -r id unit file line kind operator old new test disposition
   if [ "$disposition" != equivalent ] && [ "$disposition" != miter ] &&
     [ -z "${commands[$test]:-}" ]; then
     commands[$test]=1
-    build=$(sed -E 's/ [A-Z_]+_ARGS=[^ ]*//g' <<<"$test")
-    if [ -z "${builds[$build]:-}" ]; then
-      builds[$build]=1
+    bench=$(sed -E 's/ [A-Z_]+_ARGS=[^ ]*//g' <<<"$test")
+    if [ -z "${builds[$bench]:-}" ]; then
+      builds[$bench]=1
       base_first+="$test"$'\n'
     else
       base_rest+="$test"$'\n'
