@@ -143,7 +143,7 @@ target that measured it. Every target is the requirements' figure.
 | Decisions per input byte on the generated text, order 4 | none | 2.26 | `make ratio` |
 | Worst setup slack of dbs_top in synthesis, slow corner | 2,780 ps clock | +323.4 ps, 0 of 125,983 endpoints failing, on the revision before the settling streams of the scheduler, and +835.5 ps for dbs_block_sched alone on this revision | `make synth`, `make synth SYNTH_TOP=dbs_block_sched` |
 | Mutant table of 32 drawn rows and one fault of the top level (F01) | every row killed, proved equivalent or waived (at most two) | 28 killed, 3 proved equivalent with eqy, 2 proved equivalent by miters, none waived | `make mutants` |
-| CI run on a clean clone, eight cores | at most 30 minutes and 90 CPU-minutes | 16.3 minutes and 85.4 CPU-minutes on eight cores beside a layout run on six threads in its clock tree synthesis and global routing, lint, test and elab in 10.4 minutes against the aim of 10. An earlier revision took 98.8 CPU-minutes on an eight-core Xeon at 2.0 GHz, so a slower machine can pass 90 | `.ci/run` |
+| CI run on a clean clone, eight cores | at most 30 minutes and 90 CPU-minutes | 14.8 minutes and 88.4 CPU-minutes on eight cores with nothing else running, lint, test and elab in 8.5 minutes against the aim of 10. Mutant F01 takes 8.9 CPU-minutes of it, because its change to the top rebuilds the whole top-level model. An earlier revision took 98.8 CPU-minutes on an eight-core Xeon at 2.0 GHz, so a slower machine can pass 90 | `.ci/run` |
 | Line and branch coverage of rtl/, unit and top-level tests | at least 90% each, every cover point of the test plan hit | 99.1% of lines (680 of 686), 99.1% of branches (1,021 of 1,030), 10 of 10 cover points | `make coverage` |
 
 The compressed size is checked at the top level as well as on the model. Every
