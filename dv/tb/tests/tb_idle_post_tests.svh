@@ -51,7 +51,8 @@ function automatic string idle_post_name(input int way);
     IDLE_POST_PROD:    return "DQ_PROD written to an idle engine";
     IDLE_POST_FETCHED: return "HALT cleared with a fetched descriptor";
     IDLE_POST_HALTED:  return "HALT cleared with a descriptor posted under HALT";
-    default:           return "ENABLE set with a descriptor posted";
+    IDLE_POST_ENABLE:  return "ENABLE set with a descriptor posted";
+    default:           return $sformatf("way %0d", way);
   endcase
 endfunction
 
@@ -193,30 +194,26 @@ task automatic idle_post_prepare(input int way, inout job_t job, output bit ok);
       held_jobs.push_back(job);
     end
 
-    IDLE_POST_HALTED: begin
-      reg_write(0, REG_CTRL, (32'd1 << CTRL_ENABLE) | (32'd1 << CTRL_HALT));
+    // Posted and not fetched, under HALT or with ENABLE 0
+    IDLE_POST_HALTED, IDLE_POST_ENABLE: begin
+      bit halted = (way == IDLE_POST_HALTED);
+      string held = halted ? "under HALT" : "and ENABLE 0";
+      reg_write(0, REG_CTRL, halted ? (32'd1 << CTRL_ENABLE) | (32'd1 << CTRL_HALT) : 32'd0);
       reg_read(0, REG_DQ_CONS, data);
       consumed = 32'(data[15:0]);
       post_job(job);
       held_jobs.push_back(job);
       ring_doorbell(0);
       repeat (4 * IDLE_POST_READ_LATENCY) @(posedge clk);
-      expect_reg(0, REG_DQ_CONS, 32'hffff, consumed, "DQ_CONS with a job posted under HALT");
-      expect_reg(0, REG_STATUS, 32'hf, 32'(IDLE_POST_HALTED_IDLE),
-                 "STATUS with a job posted under HALT");
+      expect_reg(0, REG_DQ_CONS, 32'hffff, consumed,
+                 $sformatf("DQ_CONS with a job posted %s", held));
+      expect_reg(0, REG_STATUS, 32'hf, 32'(halted ? IDLE_POST_HALTED_IDLE : IDLE_POST_IDLE),
+                 $sformatf("STATUS with a job posted %s", held));
     end
 
     default: begin
-      reg_write(0, REG_CTRL, 32'd0);
-      reg_read(0, REG_DQ_CONS, data);
-      consumed = 32'(data[15:0]);
-      post_job(job);
-      held_jobs.push_back(job);
-      ring_doorbell(0);
-      repeat (4 * IDLE_POST_READ_LATENCY) @(posedge clk);
-      expect_reg(0, REG_DQ_CONS, 32'hffff, consumed, "DQ_CONS with a job posted and ENABLE 0");
-      expect_reg(0, REG_STATUS, 32'hf, 32'(IDLE_POST_IDLE),
-                 "STATUS with a job posted and ENABLE 0");
+      fail($sformatf("no way %0d of letting a job run", way));
+      return;
     end
   endcase
   ok = 1'b1;
